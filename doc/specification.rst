@@ -67,7 +67,7 @@ NUM_GROUPS         derived    1..16        ceil(NUM_PINS / PINS_PER_CTRL); the l
 CMD_DEPTH          64         2..64        program store words
 RST_CYCLES         16         1..65535     IC_RESET pulse width in sys_clk cycles
 IR_LEN             5          5..8         instruction register length
-IDCODE_VALUE       1C1A_00CB  bit 0 = 1    bit 0 is forced to 1 whatever is given
+IDCODE_VALUE       1C1A_00CB  any          bit 0 is forced to 1 whatever is given
 NUM_FIELDS         8          1..16        8-bit INIT_DATA fields
 FIELD_RESET        see below  any          field values after TRST* and POR
 CTRL_PRESET        0          0, 1         ControlR update value loaded by the gated
@@ -262,8 +262,10 @@ At the falling edge in Test-Logic-Reset: with ``persist = 0``,
 
 ``ctrl_reset_n`` (the gated Reset* of the article's Figure 6, "CH-ControlR
 Reset*") is loaded at every falling edge with ``not (Test-Logic-Reset and
-persist = 0)``. With persistence on it never asserts, so a Test-Logic-Reset
-pass toggles none of the four nets.
+persist = 0)``: it falls at the first falling edge in Test-Logic-Reset and
+rises at the first falling edge after the TAP leaves it (a ControlR preset
+needs no other edge). With persistence on it never asserts, so a
+Test-Logic-Reset pass toggles none of the four nets.
 
 Test mode for the system side (``sys_test_mode``) is ``mode``.
 

@@ -1,0 +1,18 @@
+# OpenROAD-flow-scripts settings for vestige-clamp on IHP SG13G2.
+export DESIGN_NAME = vestige_clamp
+export DESIGN_NICKNAME = vestige_clamp
+export PLATFORM = ihp-sg13g2
+
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/files.f))
+export SDC_FILE = $(PROJECT_ROOT)/flow/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORNERS = slow fast
+
+export CORE_UTILIZATION = 35
+# The IHP power ring sits 20 um inside the die.
+export CORE_MARGIN = 20
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+export USE_FILL = 1
