@@ -332,8 +332,10 @@ PROG_WORD = the stored word at the readback pointer (0 if that word is not
 loaded or the pointer is at or above CMD_DEPTH), ENTRY_PC, the fields' current
 values and the status.
 
-Update-DR (falling edge) always loads the readback pointer from PROG_ADDR,
-then: PROG_WE writes one word and sets its valid bit (or sets
+Update-DR always loads the readback pointer from PROG_ADDR (at the rising
+edge that leaves Update-DR; nothing outside can tell it from the falling edge,
+and it puts the pointer's synchronous Test-Logic-Reset clear on the same edge
+kind), and at the falling edge: PROG_WE writes one word and sets its valid bit (or sets
 ``addr_range``); FIELD_WE loads every field and ENTRY_PC. One scan writes at
 most one word, so every write is atomic; a scan that ends in
 Test-Logic-Reset never reaches Update-DR and writes nothing.
@@ -387,12 +389,15 @@ Life cycle (all at rising TCK edges):
   and TCK count cleared. This also restarts a running program.
 - Execute: at each rising edge in Run-Test/Idle while INIT_RUN is current
   and the state is RUN or WAIT, exactly one command (or one WAIT tick), and
-  the TCK count increments (saturating at all ones).
+  the TCK count increments (saturating at all ones). The rising edge that
+  leaves Run-Test/Idle is one of them; the edges that execute a HALT or hit an
+  error are counted.
 - Pause: in any other TAP state nothing changes, a WAIT's count included.
 - Abort: at the rising edge in Update-IR when ``cur`` is not INIT_RUN, or in
   Test-Logic-Reset, a RUN or WAIT state becomes ABORTED; everything else is
   kept for reading. DONE, ERROR and ABORTED are kept until the next arm.
-- TRST* and POR reset the engine to IDLE with every status field zero.
+- TRST* and POR reset the engine to IDLE with every status field zero,
+  except ``rst_busy``, which reports a pulse that TRST* does not touch.
 
 The fetch is combinational from the store, so a command executes in the TCK
 period it is fetched in, and a taken branch costs nothing. A straight-line
@@ -415,6 +420,11 @@ opcode   command      operands                     reserved (0)      effect
 101      PULSE_RESET  -                            [12:0]            one IC_RESET request
 110/111  (unknown)                                                   error BAD_OPCODE
 =======  ===========  ===========================  ================  =====================================
+
+DRIVE data bits at and above the group's pin count are reserved (only the
+last group can be shorter); for a group index at or above NUM_GROUPS the
+nominal PINS_PER_CTRL width applies, so a bad index with well-formed data
+reports GROUP_RANGE.
 
 WAIT n: the first tick decodes it; with n > 0 the state becomes WAIT with
 the count n, each further tick decrements it, and the tick that takes it from

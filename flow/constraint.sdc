@@ -23,8 +23,8 @@ set_input_delay [expr $sys_period * $io_pct] -clock sys_clk -add_delay [get_port
 
 # Pads and core: the system logic runs on sys_clk; under test the same pins are driven
 # from TCK flops, so pad-side ports carry delays against both clocks.
-set pad_inputs [get_ports {pad_in[*] core_out[*] core_oe[*]}]
-set pad_outputs [get_ports {pad_out[*] pad_oe[*] core_in[*]}]
+set pad_inputs [get_ports {pad_in* core_out* core_oe*}]
+set pad_outputs [get_ports {pad_out* pad_oe* core_in*}]
 set_input_delay [expr $sys_period * $io_pct] -clock sys_clk $pad_inputs
 set_input_delay [expr $tck_period * $io_pct] -clock tck -add_delay $pad_inputs
 set_output_delay [expr $sys_period * $io_pct] -clock sys_clk $pad_outputs
@@ -32,9 +32,9 @@ set_output_delay [expr $tck_period * $io_pct] -clock tck -add_delay $pad_outputs
 
 # System-clock outputs.
 set_output_delay [expr $sys_period * $io_pct] -clock sys_clk \
-  [get_ports {ic_reset_n sys_persist sys_test_mode sys_fields[*]}]
+  [get_ports {ic_reset_n sys_persist sys_test_mode sys_fields*}]
 
 # Extension port: companion blocks sit in the TCK domain.
-set_input_delay [expr $tck_period * $io_pct] -clock tck [get_ports {ext_tdo[*]}]
+set_input_delay [expr $tck_period * $io_pct] -clock tck [get_ports {ext_tdo*}]
 set_output_delay [expr $tck_period * $io_pct] -clock tck \
-  [get_ports {ext_select[*] ext_tdi ext_capture_dr ext_shift_dr ext_update_dr ext_run_test_idle ext_test_logic_reset}]
+  [get_ports {ext_select* ext_tdi ext_capture_dr ext_shift_dr ext_update_dr ext_run_test_idle ext_test_logic_reset}]

@@ -109,6 +109,7 @@ module vestige_clamp
   logic                          engine_error;
   logic [NUM_FIELDS*FIELD_W-1:0] fields;
   logic                          dr_tdo;
+  logic                          ext_tdo_sel;
 
   vc_tap #(
       .IR_LEN           (IR_LEN),
@@ -245,6 +246,15 @@ module vestige_clamp
                            && (tap_bus.cur.ext_index == EXT_IDX_W'(ext));
   end
 
+  always_comb begin
+    ext_tdo_sel = 1'b0;
+    for (int ext = 0; ext < EXT_COUNT; ext++) begin
+      if (ext_select[ext]) begin
+        ext_tdo_sel = ext_tdo[ext];
+      end
+    end
+  end
+
   assign ext_tdi = tap_bus.tdi;
   assign ext_capture_dr = tap_bus.capture_dr;
   assign ext_shift_dr = tap_bus.shift_dr;
@@ -261,7 +271,7 @@ module vestige_clamp
       DR_BSR:           dr_tdo = bsr_tdo;
       DR_INIT_DATA:     dr_tdo = init_data_tdo;
       DR_ENGINE_STATUS: dr_tdo = status_tdo;
-      DR_EXT:           dr_tdo = ext_tdo[tap_bus.cur.ext_index];
+      DR_EXT:           dr_tdo = ext_tdo_sel;
       default:          dr_tdo = bypass_tdo;
     endcase
   end
