@@ -502,7 +502,10 @@ IC_RESET pulse generator
   counter: the pulse extends, is never cut.
 - Latency: ``ic_reset_n`` falls at the third sys_clk rising edge after the
   request's falling TCK edge at the latest (two synchronizer edges, one
-  detect edge), whatever the phase.
+  detect edge), whatever the phase. The count assumes that the first
+  synchronizer stage takes the new toggle at the first sys_clk edge after it;
+  a toggle that lands inside that flop's setup/hold window may resolve to the
+  old value and be taken one edge later (see Readings).
 - The TCK-side request flops are reset by POR only, never by TRST*; the sys
   side resets synchronously from the POR reset synchronizer and never from its
   own output. POR ends a pulse (the chip is then in power-on reset anyway);
@@ -614,6 +617,15 @@ only afterwards.
 INIT_RUN. Pins behave as under CLAMP (the article, section on INIT_SETUP and
 INIT_RUN); DRIVE changes the update stage that CLAMP drives, which is how the
 program parks the pins.
+
+IC_RESET latency. "Within three system clocks of Update-IR" is counted from
+the falling TCK edge in Update-IR, where IC_RESET becomes current and the pins
+clamp, to the sys_clk rising edge that drives ``ic_reset_n`` low. Launching
+the request earlier, at the rising edge that enters Update-IR, would gain half
+a TCK period but could start the chip's reset before the pins clamp when
+sys_clk runs faster than twice TCK, so the block does not. The bound of three
+edges is what simulation measures; a metastable first-stage capture can add
+one edge in silicon, the usual uncertainty of a two-flop synchronizer.
 
 Limits. NUM_GROUPS is at most 16 and NUM_FIELDS at most 16, the reach of the
 4-bit indices in DRIVE and SET_FIELD.

@@ -40,23 +40,6 @@ module vc_engine
     $error("CMD_DEPTH must be %0d..%0d", MIN_CMD_DEPTH, MAX_CMD_DEPTH);
   end
 
-  // ------------------------------------------------------------------
-  // Command word layout (opcode in [15:13])
-  // ------------------------------------------------------------------
-  localparam int unsigned CMD_OP_W = CMD_W - CMD_OP_LSB;
-  localparam int unsigned HALT_CODE_LSB = 0;
-  localparam int unsigned HALT_CODE_W = 8;
-  localparam int unsigned FIELD_IDX_LSB = 9;
-  localparam int unsigned FIELD_VALUE_LSB = 0;
-  localparam int unsigned WAIT_COUNT_LSB = 0;
-  localparam int unsigned GROUP_IDX_LSB = 9;
-  localparam int unsigned DRIVE_ENABLE_BIT = 8;
-  localparam int unsigned DRIVE_DATA_LSB = 0;
-  localparam int unsigned DRIVE_DATA_W = 8;
-  localparam int unsigned PIN_IDX_LSB = 7;
-  localparam int unsigned BRANCH_EXPECTED_BIT = 6;
-  localparam int unsigned BRANCH_TARGET_LSB = 0;
-
   localparam logic [PC_W-1:0] LAST_PC = PC_W'(CMD_DEPTH - 1);
   localparam logic [WAIT_W-1:0] WAIT_LAST_TICK = WAIT_W'(1);
 

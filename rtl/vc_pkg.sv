@@ -182,6 +182,21 @@ package vc_pkg;
 
   localparam int unsigned CMD_OP_LSB = 13;
 
+  // Operand fields of the command word (the specification's command table).
+  localparam int unsigned CMD_OP_W = CMD_W - CMD_OP_LSB;
+  localparam int unsigned HALT_CODE_LSB = 0;
+  localparam int unsigned HALT_CODE_W = 8;
+  localparam int unsigned FIELD_IDX_LSB = 9;
+  localparam int unsigned FIELD_VALUE_LSB = 0;
+  localparam int unsigned WAIT_COUNT_LSB = 0;
+  localparam int unsigned GROUP_IDX_LSB = 9;
+  localparam int unsigned DRIVE_ENABLE_BIT = 8;
+  localparam int unsigned DRIVE_DATA_LSB = 0;
+  localparam int unsigned DRIVE_DATA_W = 8;
+  localparam int unsigned PIN_IDX_LSB = 7;
+  localparam int unsigned BRANCH_EXPECTED_BIT = 6;
+  localparam int unsigned BRANCH_TARGET_LSB = 0;
+
   // Reserved-bit masks: a set bit here in a command word is an error.
   localparam logic [CMD_W-1:0] RSV_HALT = 16'h1F00;  // [12:8]
   localparam logic [CMD_W-1:0] RSV_SET_FIELD = 16'h0100;  // [8]
