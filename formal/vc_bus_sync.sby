@@ -1,0 +1,21 @@
+# Handshake bus synchronizer: src_clk and dst_clk, multiclock, k-induction.
+[options]
+mode prove
+timeout 120
+multiclock on
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang vc_pkg.sv vc_sync_2ff.sv vc_reset_sync.sv vc_bus_sync.sv vc_bus_sync_props.sv --top vc_bus_sync_props
+prep -top vc_bus_sync_props
+check -assert
+
+[files]
+../rtl/vc_pkg.sv
+../rtl/vc_sync_2ff.sv
+../rtl/vc_reset_sync.sv
+../rtl/vc_bus_sync.sv
+vc_bus_sync_props.sv
