@@ -488,8 +488,8 @@ IC_RESET pulse generator
     req_toggle ---> [vc_sync_2ff] ---> seen ---> edge? ---> counter = RST_CYCLES,
     (POR only)       sys_clk                                ic_reset_n = 0
          ^                                                      |
-         +---- ack <--[vc_sync_2ff, tck]---- seen              v
-                                                       RST_CYCLES clocks low
+         +---- ack <--[vc_sync_2ff, tck]---- ack toggle        v
+                     (one sys edge after the pulse starts)  RST_CYCLES clocks low
 
 - A request is the falling edge in Update-IR that makes IC_RESET current, or
   the falling edge after an engine PULSE_RESET. If no request is in flight
@@ -511,7 +511,10 @@ IC_RESET pulse generator
   own output. POR ends a pulse (the chip is then in power-on reset anyway);
   TRST* never touches one.
 - ``busy`` (status bit ``rst_busy``) = request pending or in flight, or the
-  synchronized pulse-running flag.
+  synchronized pulse-running flag. The acknowledge leaves the sys side one
+  clock after ``ic_reset_n`` falls, so the returned pulse-running flag reaches
+  TCK no later than the acknowledge and ``busy`` has no gap between the
+  crossing and the pulse.
 
 System-clock crossings
 ======================
