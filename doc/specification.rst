@@ -68,8 +68,10 @@ CMD_DEPTH          64         2..64        program store words
 RST_CYCLES         16         1..65535     IC_RESET pulse width in sys_clk cycles
 IR_LEN             5          5..8         instruction register length
 IDCODE_VALUE       1C1A_00CB  any          bit 0 is forced to 1 whatever is given
-NUM_FIELDS         8          1..16        8-bit INIT_DATA fields
-FIELD_RESET        see below  any          field values after TRST* and POR
+NUM_FIELDS         8          1..16        8-bit INIT_DATA fields; with fewer than 8 there
+                                           is no CORE_CTRL field and no core isolation
+FIELD_RESET        see below  any          field values after TRST* and POR; the default
+                                           is the chip map's, cut to NUM_FIELDS
 CTRL_PRESET        0          0, 1         ControlR update value loaded by the gated
                                            Reset* (0: drivers off)
 OP_*               see below  distinct     one opcode per instruction, IR_LEN bits
@@ -110,7 +112,8 @@ sys_persist            out     1           sys_clk    0
 sys_test_mode          out     1           sys_clk    0
 sys_fields             out     8 x NF      sys_clk    FIELD_RESET
 ext_select             out     EXT_COUNT   tck fall   0; 1 while extension i is current
-ext_tdo                in      EXT_COUNT   tck fall   serial out of extension DR i
+ext_tdo                in      EXT_COUNT   tck rise   serial out of extension DR i, from a
+                                                      rising-edge flop; the top retimes it
 ext_tdi                out     1           -          tdi
 ext_capture_dr         out     1           tck        TAP in Capture-DR
 ext_shift_dr           out     1           tck        TAP in Shift-DR
@@ -119,8 +122,13 @@ ext_run_test_idle      out     1           tck        TAP in Run-Test/Idle
 ext_test_logic_reset   out     1           tck        TAP in Test-Logic-Reset
 =====================  ======  ==========  =========  =====================================
 
-Integration note: hold TMS high while TRST* is released. TRST* is not
-deassertion-synchronized (a synchronizer would shift the TAP by its depth
+The ``ext_*`` outputs are decodes of the TAP state and IR update flops, not
+flops of their own: a companion block samples them on TCK edges, as the
+block's own registers do, and never uses one as a clock or asynchronous
+reset (a decode can glitch between two states).
+
+Integration note: hold TMS high while TRST* or POR is released. Neither is
+deassertion-synchronized in the TCK domain (a synchronizer would shift the TAP by its depth
 against the tester's TMS sequence); with TMS high the TAP stays in
 Test-Logic-Reset whatever edge the release lands near.
 
@@ -139,7 +147,7 @@ vc_init_data       INIT_DATA register; vc_prog_store program store         tck
 vc_engine          INIT_RUN engine and the ENGINE_STATUS register          tck rise
 vc_rstgen          IC_RESET request crossing and pulse                     tck, sys_clk
 vc_sys_sync        sys_clk copies of persistence, test mode, fields        tck, sys_clk
-vc_sync_2ff        two-flop synchronizer, the only one in the design
+vc_sync_2ff        two-flop synchronizer, the design's only one
 vc_reset_sync      reset synchronizer (asynchronous assert, synchronous
                    release)
 vc_bus_sync        handshake bus synchronizer
@@ -324,7 +332,8 @@ bits           name        meaning
 24:9           PROG_WORD   program word
 30:25          ENTRY_PC    where INIT_RUN starts
 31+8i+7:31+8i  FIELD i     field i, i = 0 .. NUM_FIELDS-1
-+63:+0         STATUS      ENGINE_STATUS, read-only (shifted-in value ignored)
+S+63:S         STATUS      ENGINE_STATUS, read-only (shifted-in value ignored);
+                           S = 31 + 8 x NUM_FIELDS
 =============  ==========  =====================================================
 
 Capture-DR loads FIELD_WE = PROG_WE = 0, PROG_ADDR = the readback pointer,
@@ -550,19 +559,34 @@ TAP state, IR update stage         tck_rst_n    1149.1: TRST* puts the TAP in Te
 persistence, pin-control flops     tck_rst_n    pins back on system logic at TRST*/POR, TCK stopped
 ControlR update flops              ctrl_reset_n the article's Figure 5 preset, from a flop
 engine control and status          tck_rst_n    TRST* aborts a program with TCK stopped
-INIT_DATA fields, ENTRY_PC,        tck_rst_n    the fields drive the chip from power-up
-addr_range flag
+INIT_DATA fields, ENTRY_PC,        tck_rst_n    TRST* and POR restore the reset configuration
+addr_range flag                                 with TCK stopped
 TDO, TDO enable                    tck_rst_n    TDO driver off from power-up
 program valid bits                 por_n        the program survives TRST*
 IC_RESET request, pending flag,    por_n        seen by sys_clk: a TRST* must not fake a request
 bus-sync source side
+vc_reset_sync flop pair            por_n        the sys_clk domain enters reset with sys_clk
+                                                stopped
 =================================  ===========  =====================================================
 
 Every other control flop resets synchronously: in the TCK domain from the
 Test-Logic-Reset decode (the readback pointer), in the sys_clk domain from
 ``sys_rst_n``, the output of vc_reset_sync on por_n. Shift stages, BC_1
 update flops, the store's words and the pad synchronizers are datapath and
-have no reset.
+have no reset. Three control synchronizers have no reset either: the
+acknowledge and pulse-running synchronizers of vc_rstgen and the acknowledge
+synchronizer of vc_bus_sync, in the TCK domain. Resetting them would need a
+TCK-domain copy of POR; a stale value after power-up only reads as "in
+flight" or busy, which clears two TCK edges after the sys_clk side leaves
+reset, and the TAP needs at least six TCK edges to issue a request.
+
+Reset-domain crossings. TRST* resets the fields asynchronously while the bus
+synchronizer's source side (POR only) samples them on rising TCK edges, so a
+TRST* that lands inside that sampling window can send one mixed word to
+``sys_fields``; the reset word follows in the next transfer. Likewise a TRST*
+at the falling edge in Update-DR that writes a program word can leave that one
+word partly written. Both are the usual race of an asynchronous reset against
+a clock edge and are listed as known issues.
 
 Targets
 =======

@@ -29,7 +29,7 @@ module vc_decode
   // ------------------------------------------------------------------
   // Standard opcodes in instr_e order, so slice k is instruction instr_e'(k);
   // the extension opcodes follow.
-  localparam int unsigned NUM_STD = 11;
+  localparam int unsigned NUM_STD = int'(INSTR_EXT);
   localparam int unsigned NUM_OPS = NUM_STD + EXT_COUNT;
   localparam logic [NUM_OPS*IR_LEN-1:0] ALL_OPCODES = {
     EXT_OPCODES,

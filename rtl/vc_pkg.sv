@@ -22,6 +22,7 @@ package vc_pkg;
   localparam int unsigned MAX_FIELDS = 16;
   localparam int unsigned MAX_CMD_DEPTH = 64;
   localparam int unsigned MIN_CMD_DEPTH = 2;
+  localparam int unsigned MAX_RST_CYCLES = 65535;
   localparam int unsigned MIN_IR_LEN = 5;
   localparam int unsigned MAX_IR_LEN = 8;
   localparam int unsigned MAX_EXT = 8;
@@ -39,8 +40,8 @@ package vc_pkg;
   localparam int unsigned EXT_IDX_W = 3;
 
   // ------------------------------------------------------------------
-  // TAP controller states (IEEE 1149.1 Figure 6-1 encoding is not
-  // mandated; this one is the common Xilinx/ARM one, kept for waveforms)
+  // TAP controller states: 1149.1 mandates no encoding; this is the one of
+  // the standard's example implementation, familiar from waveforms
   // ------------------------------------------------------------------
   typedef enum logic [3:0] {
     TAP_EXIT2_DR         = 4'h0,

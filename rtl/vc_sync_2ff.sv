@@ -9,8 +9,8 @@ module vc_sync_2ff #(
     output logic q
 );
 
-  // async_reg keeps the two stages together, unretimed and un-merged, and
-  // tells CDC and timing tools that the first stage may go metastable.
+  // async_reg marks the pair for CDC review and for back ends that honour it
+  // (no retiming, stages placed together); the flow here does not act on it.
   (* async_reg = "true" *)logic meta_stage;
   (* async_reg = "true" *)logic sync_stage;
 

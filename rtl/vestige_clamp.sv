@@ -12,7 +12,7 @@ module vestige_clamp
     parameter int unsigned IR_LEN = IR_LEN_DEFAULT,
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
     parameter int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT,
-    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET = FIELD_RESET_DEFAULT,
+    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET = (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT),
     parameter logic CTRL_PRESET = 1'b0,
     parameter logic [IR_LEN-1:0] OP_BYPASS = '1,
     parameter logic [IR_LEN-1:0] OP_IDCODE = IR_LEN'(OP_IDCODE_DEFAULT),
@@ -78,8 +78,8 @@ module vestige_clamp
   if (CMD_DEPTH < MIN_CMD_DEPTH || CMD_DEPTH > MAX_CMD_DEPTH) begin : g_bad_cmd_depth
     $error("CMD_DEPTH must be %0d..%0d", MIN_CMD_DEPTH, MAX_CMD_DEPTH);
   end
-  if (RST_CYCLES < 1 || RST_CYCLES > 65535) begin : g_bad_rst_cycles
-    $error("RST_CYCLES must be 1..65535");
+  if (RST_CYCLES < 1 || RST_CYCLES > MAX_RST_CYCLES) begin : g_bad_rst_cycles
+    $error("RST_CYCLES must be 1..%0d", MAX_RST_CYCLES);
   end
   if (NUM_FIELDS < 1 || NUM_FIELDS > MAX_FIELDS) begin : g_bad_num_fields
     $error("NUM_FIELDS must be 1..%0d", MAX_FIELDS);
@@ -110,6 +110,7 @@ module vestige_clamp
   logic [NUM_FIELDS*FIELD_W-1:0] fields;
   logic                          dr_tdo;
   logic                          ext_tdo_sel;
+  logic                          core_isolate;
 
   vc_tap #(
       .IR_LEN           (IR_LEN),
@@ -144,11 +145,19 @@ module vestige_clamp
       .idcode_tdo     (idcode_tdo)
   );
 
+  // A configuration with fewer fields has no CORE_CTRL field and so no
+  // core-input isolation.
+  if (NUM_FIELDS > FIELD_CORE_CTRL) begin : g_isolate
+    assign core_isolate = fields[FIELD_CORE_CTRL*FIELD_W+CORE_CTRL_ISOLATE_BIT];
+  end else begin : g_no_isolate
+    assign core_isolate = 1'b0;
+  end
+
   vc_tpc u_tpc (
       .tck      (tck),
       .tck_rst_n(tck_rst_n),
       .tap      (tap_bus.client),
-      .iso      (fields[FIELD_CORE_CTRL*FIELD_W+CORE_CTRL_ISOLATE_BIT]),
+      .iso      (core_isolate),
       .pins     (pin_ctrl.tpc)
   );
 
