@@ -239,7 +239,7 @@ EXT i           10000    extension i     EXT_PIN_CLASS[i]  as its class      ext
 Pin classes: ``PIN_SYSTEM`` (system / hold), ``PIN_BSR`` (BSR-driven),
 ``PIN_HIGHZ`` (drivers off). An unknown opcode decodes exactly as BYPASS.
 Data-register lengths: BYPASS 1, IDCODE 32, BSR 2 x NUM_PINS + NUM_GROUPS
-(72), INIT_DATA 31 + 8 x NUM_FIELDS + 64 (159), ENGINE_STATUS 64.
+(68), INIT_DATA 31 + 8 x NUM_FIELDS + 64 (159), ENGINE_STATUS 64.
 
 Persistence and pin control
 ===========================

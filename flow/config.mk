@@ -3,7 +3,9 @@ export DESIGN_NAME = vestige_clamp
 export DESIGN_NICKNAME = vestige_clamp
 export PLATFORM = ihp-sg13g2
 
-export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell cat $(PROJECT_ROOT)/rtl/files.f))
+# The file list every tool reads, less comments and tool options.
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's://.*::' \
+  $(PROJECT_ROOT)/rtl/files.f | grep -v '^[[:space:]]*[-+]'))
 export SDC_FILE = $(PROJECT_ROOT)/flow/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

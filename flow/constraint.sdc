@@ -8,13 +8,17 @@ set io_pct 0.2
 create_clock -name tck -period $tck_period [get_ports tck]
 create_clock -name sys_clk -period $sys_period [get_ports sys_clk]
 
-# Every path between the two clocks goes through vc_sync_2ff, vc_bus_sync (hold data
-# stable while the request is outstanding) or the reset-request toggle: asynchronous.
-set_clock_groups -asynchronous -group [get_clocks tck] -group [get_clocks sys_clk]
+# The two clocks are unrelated. Every register path between them ends in the first stage of
+# a vc_sync_2ff (levels, request and acknowledge toggles) or is vc_bus_sync data, held stable
+# while its request crosses; the make pnr check bounds these paths to one sys_clk period.
+# Ports used by both sides (pads, por_n) carry a delay against each clock.
+set_clock_groups -name tck_sys_async -asynchronous \
+  -group [get_clocks tck] -group [get_clocks sys_clk]
 
-# Tester side: TMS and TDI are launched by the tester's falling edge, TDO sampled at
-# its rising edge; both are budgeted as a fraction of the TCK period.
-set_input_delay [expr $tck_period * $io_pct] -clock tck [get_ports {tms tdi}]
+# Tester side (IEEE 1149.1): the tester launches TMS and TDI at the falling edge of TCK and
+# the block samples them at the rising edge, so their delay is taken from the falling edge;
+# TDO and its enable leave the block at the falling edge and are sampled at the rising one.
+set_input_delay [expr $tck_period * $io_pct] -clock tck -clock_fall [get_ports {tms tdi}]
 set_output_delay [expr $tck_period * $io_pct] -clock tck [get_ports {tdo tdo_oe}]
 
 # Asynchronous resets: budgeted against both clocks so that recovery/removal is timed.
@@ -34,7 +38,9 @@ set_output_delay [expr $tck_period * $io_pct] -clock tck -add_delay $pad_outputs
 set_output_delay [expr $sys_period * $io_pct] -clock sys_clk \
   [get_ports {ic_reset_n sys_persist sys_test_mode sys_fields*}]
 
-# Extension port: companion blocks sit in the TCK domain.
+# Extension port: companion blocks sit in the TCK domain. Their DRs shift at the rising edge
+# and ext_tdo is sampled into TDO at the falling one: the half-period case is the one timed.
 set_input_delay [expr $tck_period * $io_pct] -clock tck [get_ports {ext_tdo*}]
+set_output_delay [expr $tck_period * $io_pct] -clock tck [get_ports {ext_select* ext_tdi}]
 set_output_delay [expr $tck_period * $io_pct] -clock tck \
-  [get_ports {ext_select* ext_tdi ext_capture_dr ext_shift_dr ext_update_dr ext_run_test_idle ext_test_logic_reset}]
+  [get_ports {ext_capture_dr ext_shift_dr ext_update_dr ext_run_test_idle ext_test_logic_reset}]

@@ -1,0 +1,1 @@
+tb/gate/tb_gate.sv
