@@ -1,0 +1,5 @@
+tb/common/vc_ref_engine_pkg.sv
+tb/common/vc_jtag_bfm.sv
+tb/common/vc_board_model.sv
+tb/common/vc_top_harness.sv
+tb/top/engine/tb_top_engine.sv
