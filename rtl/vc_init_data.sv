@@ -5,7 +5,8 @@ module vc_init_data
   import vc_pkg::*;
 #(
     parameter int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT,
-    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET = (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT),
+    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET =
+        (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT),
     parameter int unsigned CMD_DEPTH = CMD_DEPTH_DEFAULT
 ) (
     input  logic                                         tck,

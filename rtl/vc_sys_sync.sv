@@ -4,7 +4,8 @@ module vc_sys_sync
   import vc_pkg::*;
 #(
     parameter int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT,
-    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET = (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT)
+    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET =
+        (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT)
 ) (
     input  logic                                           tck,
     input  logic                                           por_n,

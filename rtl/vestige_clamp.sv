@@ -12,7 +12,8 @@ module vestige_clamp
     parameter int unsigned IR_LEN = IR_LEN_DEFAULT,
     parameter logic [31:0] IDCODE_VALUE = IDCODE_DEFAULT,
     parameter int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT,
-    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET = (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT),
+    parameter logic [NUM_FIELDS*FIELD_W-1:0] FIELD_RESET =
+        (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT),
     parameter logic CTRL_PRESET = 1'b0,
     parameter logic [IR_LEN-1:0] OP_BYPASS = '1,
     parameter logic [IR_LEN-1:0] OP_IDCODE = IR_LEN'(OP_IDCODE_DEFAULT),
