@@ -113,14 +113,23 @@ for problem in "${problems[@]}"; do
   failed=$((failed + 1))
 done
 
-# Targets: echo every TARGET line; sum the TLR toggle counts over all runs.
-toggles=0 toggle_lines=0
+# Targets: echo every TARGET line; sum the TLR toggle counts and the
+# pin-change violations, which every top-level run reports, over all runs.
+toggles=0 toggle_lines=0 pin_violations=0 pin_lines=0
 for run in "${runs[@]}"; do
   read -r tb dir test seed _ <<<"$run"
   stem="$logs/$tb.$test.$seed"
   [[ -f "$stem.log" ]] || continue
   while IFS= read -r line; do
-    summary "$line"
+    if [[ "$line" =~ ^TARGET[[:space:]]+pin_change_violations[[:space:]]+count=([0-9]+)[[:space:]]+limit=0[[:space:]]*$ ]]; then
+      pin_violations=$((pin_violations + BASH_REMATCH[1]))
+      pin_lines=$((pin_lines + 1))
+    elif [[ "$line" =~ ^TARGET[[:space:]]+pin_change_violations ]]; then
+      summary "FAIL pin-change target: unparsed line in $stem.log: $line"
+      failed=$((failed + 1))
+    else
+      summary "$line"
+    fi
   done < <(grep -E '^TARGET ' "$stem.log" || true)
   while IFS= read -r line; do
     if [[ "$line" =~ ^TLR_TOGGLES[[:space:]]+([0-9]+)[[:space:]]*$ ]]; then
@@ -144,9 +153,20 @@ else
   passed=$((passed + 1))
 fi
 
+summary "TARGET pin_change_violations total=$pin_violations runs=$pin_lines limit=0"
+if ((pin_lines == 0)); then
+  summary "FAIL target pin_change_violations: no run reported a count"
+  failed=$((failed + 1))
+elif ((pin_violations > 0)); then
+  summary "FAIL target pin_change_violations: $pin_violations pin changes outside the allowed edges"
+  failed=$((failed + 1))
+else
+  passed=$((passed + 1))
+fi
+
 if ((known_fail + known_pass > 0)); then
   summary "known issues run: $known_fail KNOWN-FAIL, $known_pass KNOWN-FAIL-NOW-PASSES (not counted below)"
 fi
-summary "counted: every run above and the tlr_toggles target"
+summary "counted: every run above and the tlr_toggles and pin_change_violations targets"
 summary "$passed passed, $failed failed"
 ((failed == 0))

@@ -1,0 +1,4 @@
+tb/common/vc_jtag_bfm.sv
+tb/common/vc_board_model.sv
+tb/common/vc_top_harness.sv
+tb/top/mutant_kill/tb_mutant_kill.sv
