@@ -200,6 +200,7 @@ module vc_top_scoreboard
     bit          started_high;
     bit          seen_low;
     bit          covered;
+    bit          started;
   } request_t;
 
   request_t    requests                 [$];
@@ -243,6 +244,7 @@ module vc_top_scoreboard
     request.started_high = (ic_reset_n === 1'b1);
     request.seen_low = 1'b0;
     request.covered = 1'b0;
+    request.started = 1'b0;
     requests.push_back(request);
     last_request_ns = $realtime;
     request_count++;
@@ -310,8 +312,17 @@ module vc_top_scoreboard
 
   function automatic void check_pulse();
     if (ic_reset_n === 1'b0 && ic_reset_n_seen === 1'b1) begin
+      // A pulse start is explained by one request that has started none: one the low level
+      // has not served yet, or a recent one still crossing (a request kept pending behind an
+      // earlier one crosses after that one's acknowledge, and may land after its pulse ended).
       bit explained = 1'b0;
-      foreach (requests[index]) if (!requests[index].seen_low) explained = 1'b1;
+      foreach (requests[index]) begin
+        if (!explained && !requests[index].started && (!requests[index].seen_low ||
+            $realtime - requests[index].time_ns <= 2.0 * isolation_window())) begin
+          requests[index].started = 1'b1;
+          explained = 1'b1;
+        end
+      end
       if (active && !explained) fail({"IC_RESET pulse without a request;", request_listing()});
       pulse_count++;
       low_width = 0;
@@ -320,7 +331,9 @@ module vc_top_scoreboard
     end
     if (ic_reset_n === 1'b0) low_width++;
     foreach (requests[index]) begin
-      if (ic_reset_n === 1'b0 && !requests[index].seen_low) begin
+      // Low at the third sys_clk edge after the request or later: the request could have
+      // reached the pulse logic (two synchronizer edges and the detect edge).
+      if (ic_reset_n === 1'b0 && !requests[index].seen_low && requests[index].edges >= 3) begin
         requests[index].seen_low = 1'b1;
         run_requests++;
         if (requests[index].started_high && requests[index].isolated) begin
