@@ -88,15 +88,15 @@ What was run, and what it showed (figures from the targets that printed them):
 
 | check | result | measured by |
 |---|---|---|
-| unit and top-level tests | RES_TESTS | `make test` |
-| pins change only at Update-IR / Update-DR (and after a DRIVE) | 0 violations over the RES_TOPRUNS top-level runs | `make test` (`TARGET pin_change_violations`, bound checkers) |
+| unit and top-level tests | 225 runs of 20 benches pass, 0 fail, none marked known-fail | `make test` |
+| pins change only at Update-IR / Update-DR (and after a DRIVE) | 0 violations over the 92 top-level runs | `make test` (`TARGET pin_change_violations`, bound checkers) |
 | IC_RESET latency, limit 3 sys_clk edges | 3 edges worst, over random phases | `make test` (`TARGET ic_reset_latency`) |
 | 64-command program within 64 TCK + waits | 252 TCK for a limit of 64 + 188 | `make test` (`TARGET program_tck`) |
-| Mode/HighZ/ModeIn/Reset* toggles across TLR with persistence on | 0 toggles over the RES_TOPRUNS top-level runs (RES_TLRPASS Test-Logic-Reset passes with persistence on) | `make test` (`TARGET tlr_toggles`) |
-| line / branch coverage of `rtl/` | RES_COV, 3 waived lines, 15 cover points all hit | `make coverage-report` |
+| Mode/HighZ/ModeIn/Reset* toggles across TLR with persistence on | 0 toggles over the 92 top-level runs (366 Test-Logic-Reset passes with persistence on) | `make test` (`TARGET tlr_toggles`) |
+| line / branch coverage of `rtl/` | 100% of lines and 100% of branches, 3 waived lines, 36 cover points all hit | `make coverage-report` |
 | formal proofs | 34 properties proved by k-induction | `make formal` |
 | planted faults | 30 of 30 killed, none waived | `make mutants` |
-| lint, elaboration | RES_LINT | `make lint`, `make elab` |
+| lint, elaboration | clean (Verilator -Wall, slang, Verible format and lint); no latch, loop, undriven or multiply driven net at either parameter set | `make lint`, `make elab` |
 | layout on IHP SG13G2, TCK 25 MHz, sys_clk 50 MHz | passes: every net routed, 0 DRC violations; worst setup slack +3.56 ns (TCK, slow corner, `ext_tdi`), worst hold +0.12 ns (fast); gate-level tests pass on the synthesized and routed netlists; 10,919 logic cells, 202,030 um^2 | `make pnr` |
 
 The OpenOCD peer (`tb/openocd/`) runs the same kinds of scans through
@@ -159,8 +159,15 @@ reasoning, or a check not done, with its reason.
   design's own choice.
 - **Modport lists** of the small interfaces sit on one line, as the format
   check requires.
-- **CI time.** lint, test and elab took about 9 minutes on the 2-core machine;
-  with coverage, formal and mutants CI_TOTAL, above the half-hour aim.
+- **Random environment limits.** In the random runs the board log may hold
+  any entry (the pads that drive the board are compared with the model
+  instead); IC_RESET latency is checked there for isolated requests only;
+  BRANCH reads pins held by the pad override; the TCK to sys_clk ratio is
+  fixed for a run and chosen per seed, only the phase moves.
+- **CI time.** On a clean clone on the 2-core machine, lint, test and elab
+  took about 7 minutes; with coverage, formal and mutants the whole `.ci/run`
+  took 33 minutes, above the half-hour aim (the mutants alone took 25
+  minutes).
 - **Layout figures** come from one `make pnr` run on the RTL before its last
   formatting-only edit (a parameter default split over two lines); it was not
   rerun after that edit. `make pnr` runs outside CI.
