@@ -27,24 +27,18 @@ module vc_engine_props
   vc_drive_if drive ();
   vc_rst_req_if rst_req ();
 
-  assign tap_bus.state            = state;
-  assign tap_bus.tdi              = 1'b0;
-  assign tap_bus.test_logic_reset = (state == TAP_TEST_LOGIC_RESET);
-  assign tap_bus.run_test_idle    = (state == TAP_RUN_TEST_IDLE);
-  assign tap_bus.capture_dr       = (state == TAP_CAPTURE_DR);
-  assign tap_bus.shift_dr         = (state == TAP_SHIFT_DR);
-  assign tap_bus.update_dr        = (state == TAP_UPDATE_DR);
-  assign tap_bus.capture_ir       = (state == TAP_CAPTURE_IR);
-  assign tap_bus.shift_ir         = (state == TAP_SHIFT_IR);
-  assign tap_bus.update_ir        = (state == TAP_UPDATE_IR);
-  assign tap_bus.cur              = cur_instr;
-  assign tap_bus.next             = next_instr;
+  vc_free_tap u_free_tap (
+      .state     (state),
+      .cur_instr (cur_instr),
+      .next_instr(next_instr),
+      .tap       (tap_bus.tap)
+  );
 
-  assign prog.fetch_word          = fetch_word;
-  assign prog.fetch_valid         = fetch_valid;
-  assign prog.entry_pc            = entry_pc;
-  assign prog.addr_range          = addr_range;
-  assign rst_req.busy             = rst_busy;
+  assign prog.fetch_word  = fetch_word;
+  assign prog.fetch_valid = fetch_valid;
+  assign prog.entry_pc    = entry_pc;
+  assign prog.addr_range  = addr_range;
+  assign rst_req.busy     = rst_busy;
 
   logic engine_busy;
   logic engine_error;

@@ -9,13 +9,14 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang vc_pkg.sv vc_tap_if.sv vc_rst_req_if.sv vc_sync_2ff.sv vc_reset_sync.sv vc_rstgen.sv vc_rstgen_props.sv --top vc_rstgen_props
+read_slang vc_pkg.sv vc_tap_if.sv vc_free_tap.sv vc_rst_req_if.sv vc_sync_2ff.sv vc_reset_sync.sv vc_rstgen.sv vc_rstgen_props.sv --top vc_rstgen_props
 prep -top vc_rstgen_props
 check -assert
 
 [files]
 ../rtl/vc_pkg.sv
 ../rtl/vc_tap_if.sv
+vc_free_tap.sv
 ../rtl/vc_rst_req_if.sv
 ../rtl/vc_sync_2ff.sv
 ../rtl/vc_reset_sync.sv

@@ -8,13 +8,14 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang vc_pkg.sv vc_tap_if.sv vc_pin_ctrl_if.sv vc_tpc.sv vc_tpc_props.sv --top vc_tpc_props
+read_slang vc_pkg.sv vc_tap_if.sv vc_free_tap.sv vc_pin_ctrl_if.sv vc_tpc.sv vc_tpc_props.sv --top vc_tpc_props
 prep -top vc_tpc_props
 check -assert
 
 [files]
 ../rtl/vc_pkg.sv
 ../rtl/vc_tap_if.sv
+vc_free_tap.sv
 ../rtl/vc_pin_ctrl_if.sv
 ../rtl/vc_tpc.sv
 vc_tpc_props.sv

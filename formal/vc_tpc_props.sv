@@ -20,18 +20,12 @@ module vc_tpc_props
   vc_tap_if tap_bus ();
   vc_pin_ctrl_if pin_ctrl ();
 
-  assign tap_bus.state            = state;
-  assign tap_bus.tdi              = 1'b0;
-  assign tap_bus.test_logic_reset = (state == TAP_TEST_LOGIC_RESET);
-  assign tap_bus.run_test_idle    = (state == TAP_RUN_TEST_IDLE);
-  assign tap_bus.capture_dr       = (state == TAP_CAPTURE_DR);
-  assign tap_bus.shift_dr         = (state == TAP_SHIFT_DR);
-  assign tap_bus.update_dr        = (state == TAP_UPDATE_DR);
-  assign tap_bus.capture_ir       = (state == TAP_CAPTURE_IR);
-  assign tap_bus.shift_ir         = (state == TAP_SHIFT_IR);
-  assign tap_bus.update_ir        = (state == TAP_UPDATE_IR);
-  assign tap_bus.cur              = cur_instr;
-  assign tap_bus.next             = next_instr;
+  vc_free_tap u_free_tap (
+      .state     (state),
+      .cur_instr (cur_instr),
+      .next_instr(next_instr),
+      .tap       (tap_bus.tap)
+  );
 
   vc_tpc u_tpc (
       .tck      (tck),

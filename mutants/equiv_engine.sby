@@ -17,13 +17,14 @@ timeout 600
 abc pdr
 
 [script]
-read_slang vc_pkg.sv vc_tap_if.sv vc_prog_if.sv vc_drive_if.sv vc_rst_req_if.sv vc_sync_2ff.sv vc_engine.sv vc_engine_gate.sv equiv_engine_miter.sv --top equiv_engine_miter
+read_slang vc_pkg.sv vc_tap_if.sv vc_free_tap.sv vc_prog_if.sv vc_drive_if.sv vc_rst_req_if.sv vc_sync_2ff.sv vc_engine.sv vc_engine_gate.sv equiv_engine_miter.sv --top equiv_engine_miter
 prep -top equiv_engine_miter
 check -assert
 
 [files]
 ../rtl/vc_pkg.sv
 ../rtl/vc_tap_if.sv
+../formal/vc_free_tap.sv
 ../rtl/vc_prog_if.sv
 ../rtl/vc_drive_if.sv
 ../rtl/vc_rst_req_if.sv

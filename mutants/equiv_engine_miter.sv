@@ -27,29 +27,23 @@ module equiv_engine_miter
   vc_rst_req_if gold_rst_req ();
   vc_rst_req_if gate_rst_req ();
 
-  assign tap_bus.state            = state;
-  assign tap_bus.tdi              = 1'b0;
-  assign tap_bus.test_logic_reset = (state == TAP_TEST_LOGIC_RESET);
-  assign tap_bus.run_test_idle    = (state == TAP_RUN_TEST_IDLE);
-  assign tap_bus.capture_dr       = (state == TAP_CAPTURE_DR);
-  assign tap_bus.shift_dr         = (state == TAP_SHIFT_DR);
-  assign tap_bus.update_dr        = (state == TAP_UPDATE_DR);
-  assign tap_bus.capture_ir       = (state == TAP_CAPTURE_IR);
-  assign tap_bus.shift_ir         = (state == TAP_SHIFT_IR);
-  assign tap_bus.update_ir        = (state == TAP_UPDATE_IR);
-  assign tap_bus.cur              = cur_instr;
-  assign tap_bus.next             = next_instr;
+  vc_free_tap u_free_tap (
+      .state     (state),
+      .cur_instr (cur_instr),
+      .next_instr(next_instr),
+      .tap       (tap_bus.tap)
+  );
 
-  assign gold_prog.fetch_word     = fetch_word;
-  assign gold_prog.fetch_valid    = fetch_valid;
-  assign gold_prog.entry_pc       = entry_pc;
-  assign gold_prog.addr_range     = addr_range;
-  assign gold_rst_req.busy        = rst_busy;
-  assign gate_prog.fetch_word     = fetch_word;
-  assign gate_prog.fetch_valid    = fetch_valid;
-  assign gate_prog.entry_pc       = entry_pc;
-  assign gate_prog.addr_range     = addr_range;
-  assign gate_rst_req.busy        = rst_busy;
+  assign gold_prog.fetch_word  = fetch_word;
+  assign gold_prog.fetch_valid = fetch_valid;
+  assign gold_prog.entry_pc    = entry_pc;
+  assign gold_prog.addr_range  = addr_range;
+  assign gold_rst_req.busy     = rst_busy;
+  assign gate_prog.fetch_word  = fetch_word;
+  assign gate_prog.fetch_valid = fetch_valid;
+  assign gate_prog.entry_pc    = entry_pc;
+  assign gate_prog.addr_range  = addr_range;
+  assign gate_rst_req.busy     = rst_busy;
 
   logic gold_busy;
   logic gold_error;
