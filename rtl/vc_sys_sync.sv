@@ -39,7 +39,9 @@ module vc_sys_sync
   );
 
   // The fields update on falling TCK edges; the source side samples them on
-  // rising edges, half a period later, so it never sees a field mid-change.
+  // rising edges, half a period later, so a TCK-driven change is never seen
+  // mid-way (an asynchronous TRST* is the exception: specification, Reset
+  // scheme).
   vc_bus_sync #(
       .WIDTH      (NUM_FIELDS * FIELD_W),
       .RESET_VALUE(FIELD_RESET)
