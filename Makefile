@@ -24,7 +24,15 @@ VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 RTL_FILELIST := rtl/files.f
-RTL_SRCS := $(shell sed -e 's://.*::' $(RTL_FILELIST) 2>/dev/null | grep -v '^[[:space:]]*[-+]' | xargs)
+# Every RTL source of every block: a bench rebuilds when any of them changes.
+RTL_SRCS := $(shell find rtl -type f -name '*.sv' 2>/dev/null | sort)
+# Companion blocks: rtl/<name>/files.f names everything block vc_<name> needs
+# (the common primitives of rtl/common/ included); tb/<name>/ holds its benches,
+# whose files.f lists are complete. rtl/common/ is no block of its own.
+COMPANIONS := $(filter-out common,$(patsubst rtl/%/files.f,%,$(wildcard rtl/*/files.f)))
+BLOCKS := $(TOP) $(addprefix vc_,$(COMPANIONS))
+filelist_of = $(if $(filter $(TOP),$(1)),$(RTL_FILELIST),rtl/$(patsubst vc_%,%,$(1))/files.f)
+waivers_of = $(if $(filter $(TOP),$(1)),$(LINT_WAIVERS),$(wildcard rtl/$(patsubst vc_%,%,$(1))/lint_waivers.vlt))
 CHECKERS := $(sort $(wildcard tb/checkers/*.sv))
 TB_SRCS := $(shell find tb -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
              -o -name '*.cpp' -o -name '*.h' \) 2>/dev/null | sort)
@@ -78,12 +86,18 @@ lint:
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall $(VL_USER_ERRORS) $(LINT_WAIVERS) -f $(RTL_FILELIST) \
-	  --top-module $(TOP) \
-	  -Mdir $(BUILD)/lint/verilator
+	@status=0; \
+	$(foreach blk,$(BLOCKS),echo "LINT verilator $(blk)"; \
+	  $(VERILATOR) --lint-only -Wall $(VL_USER_ERRORS) $(call waivers_of,$(blk)) \
+	    -f $(call filelist_of,$(blk)) --top-module $(blk) -Mdir $(BUILD)/lint/verilator_$(blk) \
+	    || status=1;) \
+	exit $$status
 
 lint-slang:
-	$(SLANG) -f $(RTL_FILELIST) --top $(TOP) $(SLANG_FLAGS)
+	@status=0; \
+	$(foreach blk,$(BLOCKS),echo "LINT slang $(blk)"; \
+	  $(SLANG) -f $(call filelist_of,$(blk)) --top $(blk) $(SLANG_FLAGS) || status=1;) \
+	exit $$status
 
 lint-format:
 	@status=0; \
@@ -119,6 +133,10 @@ LONG_TBS := $(sort $(TBS) $(foreach list,$(LONG_LISTS),$(call list_tbs,$(list)))
 
 # The OpenOCD peer's bench top is a wrapper with a remote_bitbang server.
 tb_top = $(if $(filter openocd,$(1)),vc_openocd_top,$(1))
+# A companion's bench (under tb/<name>/) reads only its own complete files.f;
+# the first block's benches read its file list and bound checkers first.
+tb_block = $(filter $(COMPANIONS),$(word 2,$(subst /, ,$(TB_DIR_$(1)))))
+tb_sources = $(if $(call tb_block,$(1)),,-f $(RTL_FILELIST) $(CHECKERS)) -f $(TB_DIR_$(1))/files.f
 
 define tb_rule
 $(BUILD)/$(1)/built.ok: $(RTL_FILELIST) $(RTL_SRCS) $(CHECKERS) $(TB_SRCS) Makefile
@@ -126,7 +144,7 @@ $(BUILD)/$(1)/built.ok: $(RTL_FILELIST) $(RTL_SRCS) $(CHECKERS) $(TB_SRCS) Makef
 	@mkdir -p $(BUILD)/$(1)
 	@echo "BUILD $(1)"
 	@if timeout --kill-after=30 $(BUILD_TIMEOUT) $(VERILATOR) $(VL_TB_FLAGS) $(COV_FLAGS) $(VL_EXTRA_FLAGS) \
-	    -j $(VL_JOBS) -f $(RTL_FILELIST) $(CHECKERS) -f $(TB_DIR_$(1))/files.f \
+	    -j $(VL_JOBS) $(call tb_sources,$(1)) \
 	    --top-module $(call tb_top,$(1)) -Mdir $(BUILD)/$(1) -o V$(1) \
 	    > $(BUILD)/$(1)/build.log 2>&1; then touch $$@; \
 	  else echo "BUILD-FAIL $(1): see $(BUILD)/$(1)/build.log"; tail -n 15 $(BUILD)/$(1)/build.log; \
@@ -146,14 +164,19 @@ test test-long:
 	@bash scripts/run_tests.sh $(BUILD) $(RUN_JOBS) $(LISTS)
 
 # ----------------------------------------------------------------------
-# elab: Yosys (read_slang) on the defaults and one narrow parameter set
+# elab: Yosys (read_slang) on the defaults and one narrow parameter set of
+# the first block, and on each companion block's defaults (elab-<name>)
 # ----------------------------------------------------------------------
-elab: $(foreach set,$(ELAB_SETS),elab-$(set))
+elab: $(foreach set,$(ELAB_SETS),elab-$(set)) $(addprefix elab-,$(COMPANIONS))
+
+$(foreach name,$(COMPANIONS),$(eval ELAB_TOP_$(name) := vc_$(name))\
+  $(eval ELAB_LIST_$(name) := rtl/$(name)/files.f))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	@echo "ELAB $* $(ELAB_PARAMS_$*)"
-	@ELAB_TOP=$(TOP) ELAB_PARAMS="$(ELAB_PARAMS_$*)" ELAB_NETLIST=$(BUILD)/elab/$*.il \
+	@echo "ELAB $(or $(ELAB_TOP_$*),$(TOP)) $(ELAB_PARAMS_$*)"
+	@ELAB_TOP=$(or $(ELAB_TOP_$*),$(TOP)) ELAB_FILELIST=$(or $(ELAB_LIST_$*),$(RTL_FILELIST)) \
+	  ELAB_PARAMS="$(ELAB_PARAMS_$*)" ELAB_NETLIST=$(BUILD)/elab/$*.il \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null 2>&1 \
 	  || { grep -E 'ERROR|Warning' $(BUILD)/elab/$*.log || tail -n 20 $(BUILD)/elab/$*.log; \
 	       echo "ELAB-FAIL $*: see $(BUILD)/elab/$*.log"; exit 1; }

@@ -15,7 +15,7 @@ check -assert
 
 [files]
 ../rtl/vc_pkg.sv
-../rtl/vc_sync_2ff.sv
-../rtl/vc_reset_sync.sv
-../rtl/vc_bus_sync.sv
+../rtl/common/vc_sync_2ff.sv
+../rtl/common/vc_reset_sync.sv
+../rtl/common/vc_bus_sync.sv
 vc_bus_sync_props.sv

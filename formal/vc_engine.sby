@@ -19,6 +19,6 @@ vc_free_tap.sv
 ../rtl/vc_prog_if.sv
 ../rtl/vc_drive_if.sv
 ../rtl/vc_rst_req_if.sv
-../rtl/vc_sync_2ff.sv
+../rtl/common/vc_sync_2ff.sv
 ../rtl/vc_engine.sv
 vc_engine_props.sv

@@ -18,7 +18,7 @@ check -assert
 ../rtl/vc_tap_if.sv
 vc_free_tap.sv
 ../rtl/vc_rst_req_if.sv
-../rtl/vc_sync_2ff.sv
-../rtl/vc_reset_sync.sv
+../rtl/common/vc_sync_2ff.sv
+../rtl/common/vc_reset_sync.sv
 ../rtl/vc_rstgen.sv
 vc_rstgen_props.sv

@@ -28,7 +28,7 @@ check -assert
 ../rtl/vc_prog_if.sv
 ../rtl/vc_drive_if.sv
 ../rtl/vc_rst_req_if.sv
-../rtl/vc_sync_2ff.sv
+../rtl/common/vc_sync_2ff.sv
 ../rtl/vc_engine.sv
 equiv_engine_miter.sv
 p01: vc_engine_gate.sv ../build/mutants/equiv/p01/vc_engine_gate.sv

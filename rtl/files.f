@@ -4,9 +4,9 @@ rtl/vc_pin_ctrl_if.sv
 rtl/vc_drive_if.sv
 rtl/vc_prog_if.sv
 rtl/vc_rst_req_if.sv
-rtl/vc_sync_2ff.sv
-rtl/vc_reset_sync.sv
-rtl/vc_bus_sync.sv
+rtl/common/vc_sync_2ff.sv
+rtl/common/vc_reset_sync.sv
+rtl/common/vc_bus_sync.sv
 rtl/vc_decode.sv
 rtl/vc_tap_fsm.sv
 rtl/vc_ir.sv

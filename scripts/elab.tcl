@@ -1,9 +1,9 @@
 # Elaboration check: read the whole design with read_slang and fail on any latch,
 # combinational loop, undriven or multiply driven net. The Makefile sets
-# ELAB_TOP, ELAB_PARAMS (slang -G options) and ELAB_NETLIST (RTLIL copy to scan).
+# ELAB_TOP, ELAB_FILELIST, ELAB_PARAMS (slang -G options) and ELAB_NETLIST (RTLIL copy to scan).
 # Findings and the closing marker go through "yosys log": Tcl puts writes to
 # stdout, not to the -l log that the Makefile reads.
-yosys read_slang -f rtl/files.f --top $::env(ELAB_TOP) {*}$::env(ELAB_PARAMS) \
+yosys read_slang -f $::env(ELAB_FILELIST) --top $::env(ELAB_TOP) {*}$::env(ELAB_PARAMS) \
     -Wundriven-port -Wunassigned-variable -Werror
 yosys hierarchy -check -top $::env(ELAB_TOP)
 yosys proc
