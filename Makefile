@@ -171,6 +171,14 @@ elab: $(foreach set,$(ELAB_SETS),elab-$(set)) $(addprefix elab-,$(COMPANIONS))
 
 $(foreach name,$(COMPANIONS),$(eval ELAB_TOP_$(name) := vc_$(name))\
   $(eval ELAB_LIST_$(name) := rtl/$(name)/files.f))
+# The linking module also at the ends of its N_TAPS range.
+ifneq ($(filter tap_link,$(COMPANIONS)),)
+$(foreach set,n1 n8,$(eval ELAB_TOP_tap_link_$(set) := vc_tap_link)\
+  $(eval ELAB_LIST_tap_link_$(set) := rtl/tap_link/files.f))
+ELAB_PARAMS_tap_link_n1 := -G N_TAPS=1
+ELAB_PARAMS_tap_link_n8 := -G N_TAPS=8
+elab: elab-tap_link_n1 elab-tap_link_n8
+endif
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -210,6 +218,7 @@ coverage:
 -include formal/formal.mk
 -include mutants/mutants.mk
 -include flow/pnr.mk
+-include flow/tap_link/timing.mk
 
 # ----------------------------------------------------------------------
 clean:
