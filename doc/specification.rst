@@ -135,24 +135,28 @@ Test-Logic-Reset whatever edge the release lands near.
 Units and interfaces
 ====================
 
-=================  ====================================================  ==========
-module             role                                                  clock
-=================  ====================================================  ==========
-vc_pkg             parameters' defaults, encodings, field map, status
-vc_tap             TAP FSM (vc_tap_fsm), IR (vc_ir) with decoder           tck
-                   (vc_decode), BYPASS and IDCODE registers
-vc_tpc             persistence flop and the pin-control flops              tck fall
-vc_bsr             boundary register: vc_bc1_in, vc_bc1_out, vc_bc_ctrlr   tck
-vc_init_data       INIT_DATA register; vc_prog_store program store         tck
-vc_engine          INIT_RUN engine and the ENGINE_STATUS register          tck rise
-vc_rstgen          IC_RESET request crossing and pulse                     tck, sys_clk
-vc_sys_sync        sys_clk copies of persistence, test mode, fields        tck, sys_clk
-vc_sync_2ff        two-flop synchronizer, the design's only one
-vc_reset_sync      reset synchronizer (asynchronous assert, synchronous
-                   release)
-vc_bus_sync        handshake bus synchronizer
-vestige_clamp      top: wiring, DR mux, TDO and TDO enable flops
-=================  ====================================================  ==========
+==================  ========================================================  ============
+module              role                                                      clock
+==================  ========================================================  ============
+vc_pkg              parameters' defaults, encodings, field map, status
+vc_tap              TAP FSM (vc_tap_fsm), IR (vc_ir) with decoder             tck
+                    (vc_decode), BYPASS and IDCODE registers
+vc_tpc              persistence flop and the pin-control flops                tck fall
+vc_bsr              boundary register: vc_bc1_in, vc_bc1_out, vc_bc_ctrlr     tck
+vc_init_data        INIT_DATA register; vc_prog_store program store           tck
+vc_engine           INIT_RUN engine and the ENGINE_STATUS register            tck rise
+vc_rstgen           IC_RESET request crossing and pulse                       tck, sys_clk
+vc_sys_sync         sys_clk copies of persistence, test mode, fields          tck, sys_clk
+vc_sync_2ff         two-flop synchronizer (synchronous reset or none)
+vc_sync_2ff_arst    two-flop synchronizer with asynchronous reset, defined
+                    with its clock stopped
+vc_reset_sync       reset synchronizer (asynchronous assert, synchronous
+                    release)
+vc_bus_sync         handshake bus synchronizer with a source-reset path
+vc_cell_mux2        two-input mux library cell (pad-side final functions)
+vc_cell_and2b       AND with one inverted input, library cell (HighZ gate)
+vestige_clamp       top: wiring, DR mux, TDO and TDO enable flops
+==================  ========================================================  ============
 
 Interfaces (each with modports; the top's own ports are flat):
 
@@ -181,7 +185,8 @@ Interfaces (each with modports; the top's own ports are flat):
     ``pulse_req`` (one TCK period from the rising edge) and ``busy``
     (pulse in progress, synchronized into TCK).
 
-Plain ports carry the rest: ``tck_rst_n`` (TRST* AND POR, made in vc_tap),
+Plain ports carry the rest: ``tck_rst_n`` (TRST* AND POR, made in vc_tap;
+also into vc_sys_sync for the field crossing and into vc_prog_store),
 ``por_n``, the TCK-domain field vector from vc_init_data to vc_tpc (isolate
 bit) and vc_sys_sync, the serial outputs into the top's DR mux, and the IR
 capture status bits (persist, engine busy, engine error) into vc_tap.
@@ -244,38 +249,189 @@ Data-register lengths: BYPASS 1, IDCODE 32, BSR 2 x NUM_PINS + NUM_GROUPS
 Persistence and pin control
 ===========================
 
-vc_tpc holds the persistence flop of the article's Figure 6 and the four
-pin-control flops. Each of ``mode``, ``highz``, ``mode_in`` and
-``ctrl_reset_n`` is a flop output with no gate after it, so none can glitch.
-All five flops act on the falling edge of TCK and are cleared asynchronously
-by TRST* or POR (``persist = 0``, ``mode = highz = mode_in = 0``,
-``ctrl_reset_n = 0``).
+vc_tpc holds the persistence flop of the article's Figure 6, the pin-control
+flops and the two-stage ControlR preset request. Each of ``persist``,
+``mode``, ``highz``, ``mode_in`` and ``ctrl_reset_n`` is a flop output with
+no gate after it. All act on the falling edge of TCK.
+
+Pad-side logic. Each pad's final output function is one two-input mux cell,
+and the test-side output enable of a group is one AND cell with an inverted
+input (section `Cells`_):
+
+::
+
+    pad_out[p] = MUX(sel = mode,    in0 = core_out[p], in1 = out_upd[p])
+    core_in[p] = MUX(sel = mode_in, in0 = pad_in[p],   in1 = in_upd[p])
+    pad_oe[p]  = MUX(sel = mode,    in0 = core_oe[g],  in1 = test_oe[g])
+    test_oe[g] = ctrl_upd[g] AND NOT highz
+
+Sequencing rule: at every falling TCK edge, and at TRST* or POR, at most one
+input of each of these cells changes (``core_out``, ``core_oe`` and
+``pad_in`` belong to the system and are not TCK events). A cell that sees one
+input change gives one clean transition, so ``pad_out``, ``pad_oe`` and
+``core_in`` cannot show a runt from the skew between two flops. Hence HighZ
+acts only under Mode ("drivers off" is ``mode = highz = 1``), and HighZ and
+the ControlR preset change only at edges where Mode is steady:
+
+=========================================  =========  =================  ==============
+falling edge (or event)                    mode       highz              ctrl_upd
+=========================================  =========  =================  ==============
+Exit1-IR, Pause-IR, Exit2-IR, mode = 0     -          preload (below)    -
+Update-IR, system to test class            0 -> 1     kept (preloaded)   -
+Update-IR, test class to test class        1          HIGHZ class or 0   -
+Update-IR, test to system class, P = 0     1 -> 0     kept               -
+Test-Logic-Reset, persist = 0              1 -> 0     kept               request
+any other edge with mode = 0 before it     -          0                  -
+second edge after a preset request         -          -                  CTRL_PRESET
+TRST* or POR (asynchronous)                -> 0       kept               request
+Update-DR (BSR), the edge after a DRIVE    -          -                  loaded
+=========================================  =========  =================  ==============
+
+ModeIn moves only at Update-IR, at Test-Logic-Reset with persistence off and
+at TRST*/POR; the BC_1 update flops move only at a BSR Update-DR or the edge
+after a DRIVE, never at one of those. So each of ``pad_out`` and ``core_in``
+sees one input change per event as well.
 
 At the falling edge in Update-IR, with ``n = next``:
 
 =================  ================================================
 ``persist``        1 if n is CLAMP_HOLD, 0 if n is CLAMP_RELEASE,
                    else unchanged. Call the result P.
-pin class BSR      ``mode = 1, highz = 0, mode_in = iso``
-pin class HIGHZ    ``mode = 1, highz = 1, mode_in = iso``
+pin class BSR      ``mode = 1, mode_in = iso``; ``highz = 0`` if
+                   mode was 1, else kept (preloaded to 0)
+pin class HIGHZ    ``mode = 1, mode_in = iso``; ``highz = 1`` if
+                   mode was 1, else kept (preloaded to 1)
 pin class SYSTEM   P = 1: all unchanged (hold).
-                   P = 0: ``mode = highz = mode_in = 0``
+                   P = 0: ``mode = mode_in = 0``, highz kept
 =================  ================================================
 
 ``iso`` is bit 0 of the CORE_CTRL field, sampled at that Update-IR: core-input
 isolation follows test mode only when it is set, and changes only at Update-IR.
 
-At the falling edge in Test-Logic-Reset: with ``persist = 0``,
-``mode = highz = mode_in = 0``; with ``persist = 1`` nothing changes.
+HighZ while masked: at a falling edge with ``mode = 0`` before it, other than
+in Update-IR, ``highz`` takes ``(n is of pin class HIGHZ)`` in Exit1-IR,
+Pause-IR and Exit2-IR, and 0 in every other state. Every Update-IR is entered
+from Exit1-IR or Exit2-IR, whose falling edge comes first, and the IR shift
+stage does not change between that edge and the one in Update-IR, so the
+preload is the value that Update-IR would set; entering HIGHZ from system
+logic then moves only Mode at the Update-IR edge. Leaving HIGHZ for system
+logic drops Mode at Update-IR and HighZ at the next falling edge.
 
-``ctrl_reset_n`` (the gated Reset* of the article's Figure 6, "CH-ControlR
-Reset*") is loaded at every falling edge with ``not (Test-Logic-Reset and
-persist = 0)``: it falls at the first falling edge in Test-Logic-Reset and
-rises at the first falling edge after the TAP leaves it (a ControlR preset
-needs no other edge). With persistence on it never asserts, so a
-Test-Logic-Reset pass toggles none of the four nets.
+At the falling edge in Test-Logic-Reset: with ``persist = 0``,
+``mode = mode_in = 0`` (HighZ follows at the next edge, masked); with
+``persist = 1`` nothing changes.
+
+ControlR preset. ``ctrl_reset_n`` (the gated Reset* of the article's Figure 6,
+"CH-ControlR Reset*") is the end of a two-flop request pipeline:
+
+::
+
+    preset_req   <= Test-Logic-Reset and persist = 0     (set at once by TRST*/POR)
+    preset_due   <= preset_req                           (cleared at once by TRST*/POR)
+    ctrl_reset_n <= not preset_due                       (set, i.e. released, by TRST*/POR)
+
+The preset lands at the second falling edge after a request: after Mode
+(first edge) and HighZ (second edge) have fallen, never with them. A TAP that
+spends one falling edge in Test-Logic-Reset still gets its preset, since the
+pipeline carries the request on; TRST* and POR hold the first stage set and
+the rest cleared, so the preset lands at the second falling edge after their
+release even if the TAP leaves Test-Logic-Reset before its first falling
+edge. HighZ has no asynchronous reset: the first falling edge after TRST* or
+POR falls (during it, if TCK runs) clears it. It releases two falling edges after the TAP leaves
+Test-Logic-Reset, at least two edges before the earliest Update-DR. With
+persistence on no request is made, so a Test-Logic-Reset pass toggles none
+of Mode, HighZ, ModeIn and ``ctrl_reset_n``.
 
 Test mode for the system side (``sys_test_mode``) is ``mode``.
+
+Sequencing at Update-IR (persistence off; ``->`` marks the falling edge
+where a net moves, ``test_oe`` is the ControlR enable):
+
+::
+
+    into HIGHZ from system logic
+      falling edge in    Shift-IR    Exit1-IR    Update-IR    Run-Test/Idle
+      highz              0           0 -> 1      1            1
+      mode               0           0           0 -> 1       1
+      pad_oe             core_oe     core_oe     -> 0         0
+
+    out of HIGHZ into BYPASS (or any system-class instruction)
+      falling edge in    Exit1-IR    Update-IR   Run-Test/Idle or Select-DR-Scan
+      mode               1           1 -> 0      0
+      highz              1           1           1 -> 0
+      pad_oe             0           -> core_oe  core_oe
+
+Test-Logic-Reset with persistence off, from HIGHZ, one falling edge in
+Test-Logic-Reset (k):
+
+::
+
+      falling edge       k (TLR)     k+1 (RTI)   k+2          k+3          k+4
+      mode               1 -> 0      0           0            0            0
+      highz              1           1 -> 0      0            0            0
+      preset_req         0 -> 1      1 -> 0      0            0            0
+      preset_due         0           0 -> 1      1 -> 0       0            0
+      ctrl_reset_n       1           1           1 -> 0       0 -> 1       1
+      ctrl_upd           u           u           -> PRESET    PRESET       PRESET
+      pad_oe             -> core_oe  core_oe     core_oe      core_oe      core_oe
+
+TRST* (or POR) at any instant, TAP then left in Test-Logic-Reset or taken to
+Run-Test/Idle; falls 1 to 3 are the falling edges after TRST* is released
+(with TCK running during TRST*, HighZ is already cleared at the first falling
+edge inside it, and the other flops hold their reset values):
+
+::
+
+      event              TRST* low   fall 1      fall 2       fall 3
+      persist            -> 0        0           0            0
+      mode, mode_in      -> 0        0           0            0
+      highz              kept        -> 0        0            0
+      preset_req         -> 1        TLR         TLR          TLR
+      preset_due         -> 0        -> 1        req          req
+      ctrl_reset_n       -> 1        1           -> 0         not due
+      pad_out, pad_oe    -> core     core        core         core
+
+TRST* against a falling edge. TRST* and a falling TCK edge that moves a
+pad-cell input (Update-IR, a BSR Update-DR, the edge after a DRIVE) are two
+events. If TRST* falls within the cells' skew of such an edge, Mode falls as
+the edge loads its new value, and the pad can show that value for up to the
+skew before it takes system logic. Nothing in the block can order an
+asynchronous TRST* against a TCK edge; a tester that asserts TRST* with TCK
+stopped, some nanoseconds after the last falling edge, keeps the two apart.
+
+Cells
+-----
+
+``vc_cell_mux2`` (``y = sel ? in1 : in0``) and ``vc_cell_and2b``
+(``y = a AND NOT b_n``) wrap one library cell each, as vc_sync_2ff wraps the
+synchronizers. With ``VC_LIB_CELLS`` defined (the layout flow defines it)
+they instantiate the IHP SG13G2 cells ``sg13g2_mux2_1`` and
+``sg13g2_nor2b_1`` (``Y = NOT (A OR NOT B_N)``, with ``A = b_n``,
+``B_N = a``), which synthesis keeps as they are; otherwise (simulation, lint,
+elaboration) they are the behavioural models above. A gate-level AND-OR mux
+that synthesis would build instead has a static hazard exactly where it
+matters here: a select change with both data inputs equal.
+
+Read from the cells' transistor netlist in the library's CDL:
+
+- ``sg13g2_mux2_1``: S drives an inverter (Sb); an internal node N is driven
+  by two clocked inverters, A0 through PMOS (S, A0) in series and NMOS (A0,
+  Sb) in series, A1 through PMOS (Sb, A1) and NMOS (A1, S); an output
+  inverter drives X from N. Every pull-up path of N passes through a PMOS
+  gated by A0 or A1, every pull-down path through an NMOS gated by A0 or A1.
+  With A0 = A1 = 1 no pull-up path exists whatever S and Sb do, so N is held
+  low or, for the inverter delay in which both branches are off, floats low:
+  X stays 1. A0 = A1 = 0 likewise. A select change with equal data gives no
+  pulse; with S steady one data input changing passes through the enabled
+  branch as one transition, and the disabled branch has no path at all.
+- ``sg13g2_nor2b_1``: an inverter on B_N and a static NOR2; one input change
+  gives one transition.
+
+What zero-delay simulation cannot show: the runt came from the arrival skew
+between two flops' outputs at one cell, which a zero-delay model never has.
+Simulation can check the sequencing rule (at most one cell input moves per
+edge); the cell's behaviour for that one change is the argument above, from
+its netlist, not from a simulation.
 
 Boundary register
 =================
@@ -285,12 +441,18 @@ Cells (the article's Figure 4 and Figure 5):
 ============  ==============  ===============================  =============================
 cell          captures        update flop                      drives
 ============  ==============  ===============================  =============================
-BC_1 input    pad_in[p]       no reset                         core_in[p] = mode_in ? upd : pad_in[p]
-BC_1 output   core_out[p]     no reset                         pad_out[p] = mode ? upd : core_out[p]
-ControlR      core_oe[g]      preset to CTRL_PRESET,           pad_oe[p in g] = highz ? 0 :
-                              asynchronously, while            mode ? upd : core_oe[g]
+BC_1 input    pad_in[p]       no reset                         core_in[p] = MUX(mode_in,
+                                                               pad_in[p], upd)
+BC_1 output   core_out[p]     no reset                         pad_out[p] = MUX(mode,
+                                                               core_out[p], upd)
+ControlR      core_oe[g]      preset to CTRL_PRESET,           pad_oe[p in g] = MUX(mode,
+                              asynchronously, while            core_oe[g], upd AND NOT highz)
                               ctrl_reset_n = 0
 ============  ==============  ===============================  =============================
+
+Every MUX is a ``vc_cell_mux2`` and the HighZ gate a ``vc_cell_and2b``
+(section `Persistence and pin control`_); a group's ``pad_oe`` is one cell
+output fanned out to its pins.
 
 Pin p belongs to group ``g = p / PINS_PER_CTRL``. Scan order, bit 0 nearest
 TDO (shifted out first)::
@@ -309,8 +471,8 @@ TDO (shifted out first)::
 - Nothing else changes an update flop: no pin moves at Capture-DR, in
   Shift-DR or in any other state.
 
-Pin-change rule. While a pin is under test control (``mode`` or ``highz``
-set), ``pad_out`` and ``pad_oe`` change only at a falling edge in Update-IR or
+Pin-change rule. While a pin is under test control (``mode`` set; HighZ acts
+only under Mode), ``pad_out`` and ``pad_oe`` change only at a falling edge in Update-IR or
 Update-DR, at the falling edge after a DRIVE, at a falling edge in
 Test-Logic-Reset with persistence off, and at TRST* or POR. A bound checker
 asserts this. The DRIVE case is the one addition to the requirement that pins
@@ -344,10 +506,10 @@ values and the status.
 Update-DR always loads the readback pointer from PROG_ADDR (at the rising
 edge that leaves Update-DR; nothing outside can tell it from the falling edge,
 and it puts the pointer's synchronous Test-Logic-Reset clear on the same edge
-kind), and at the falling edge: PROG_WE writes one word and sets its valid bit (or sets
-``addr_range``); FIELD_WE loads every field and ENTRY_PC. One scan writes at
-most one word, so every write is atomic; a scan that ends in
-Test-Logic-Reset never reaches Update-DR and writes nothing.
+kind), and at the falling edge: PROG_WE starts the write of one word (below)
+or sets ``addr_range``; FIELD_WE loads every field and ENTRY_PC. One scan
+writes at most one word; a scan that ends in Test-Logic-Reset never reaches
+Update-DR and writes nothing.
 
 Fields, default chip map:
 
@@ -376,6 +538,46 @@ readback). A valid bit per word is cleared by POR only; the words have no
 reset. The store keeps its program across TRST* and Test-Logic-Reset. A
 read of an unloaded word, or of an address at or above CMD_DEPTH, returns
 valid = 0 and word 0.
+
+Three-edge write. The write enable is a decode of TAP state that TRST* clears
+asynchronously, so at a falling edge that TRST* cuts, each flop it enables
+may or may not take its new value. The store therefore never writes a word
+and marks it loaded on one edge; a loaded word is always a whole word:
+
+::
+
+      falling edge       k (Update-DR)        k+1 (Select-DR-Scan)   k+2 (Capture-DR)
+      valid[a]           -> 0                 0                      -> 1
+      staged a, word     -> PROG_ADDR, WORD   kept                   kept
+      write_pending      -> 1                 -> 0                   0
+      words[a]           old                  -> staged word         new
+      commit_pending     0                    -> 1                   -> 0
+
+``write_pending`` and ``commit_pending`` are cleared at once by TRST* and
+POR; the staged address and word are datapath with no reset. What a TRST*
+leaves, by where it lands (also when the word overwrites a loaded one):
+
+=======================  ===============================================
+TRST* lands              word at address a afterwards
+=======================  ===============================================
+before edge k            old word, old valid bit (no write starts)
+at edge k                old whole word, loaded as before or unloaded
+between k and k+1, or    unloaded (contents undefined, read as 0, an
+at edge k+1              engine fetch is UNLOADED)
+between k+1 and k+2      unloaded, new whole word stored
+at edge k+2              new whole word, loaded or unloaded
+after edge k+2           new word, loaded
+=======================  ===============================================
+
+The readback still sees the new word: the shortest path from Update-DR to
+the next capture is Select-DR-Scan and Capture-DR, and the capture is the
+rising edge after falling edge k+2, which has set the valid bit. The engine
+cannot fetch before the Update-IR of INIT_RUN, at least five falling edges
+after k. Two program writes are at least four falling edges apart (Update-DR
+to Update-DR), so writes never overlap. Zero-delay simulation shows the
+cases between edges; a TRST* inside an edge's setup and hold window, where
+some flops take the new value and some do not, is covered by the table's
+"at edge" rows only by this argument.
 
 INIT_RUN engine
 ===============
@@ -509,9 +711,16 @@ IC_RESET pulse generator
   RST_CYCLES and holds ``ic_reset_n`` low, from a flop, for exactly
   RST_CYCLES sys_clk cycles. A request seen while a pulse runs reloads the
   counter: the pulse extends, is never cut.
-- Latency: ``ic_reset_n`` falls at the third sys_clk rising edge after the
-  request's falling TCK edge at the latest (two synchronizer edges, one
-  detect edge), whatever the phase. The count assumes that the first
+- Latency: for a request that finds none in flight, ``ic_reset_n`` falls at
+  the third sys_clk rising edge after the request's falling TCK edge at the
+  latest (two synchronizer edges, one detect edge), whatever the phase. Every
+  Update-IR of IC_RESET finds none in flight: two are an IR scan apart, ten
+  TCK periods or more, longer than the acknowledge's round trip. A request
+  kept pending is sent when the acknowledge returns and then takes the same
+  three edges; while a pulse runs that costs nothing, but with RST_CYCLES
+  shorter than the round trip (about four sys_clk edges and three TCK falls)
+  two requests in quick succession give two pulses, the second later than
+  three edges after its request. The count assumes that the first
   synchronizer stage takes the new toggle at the first sys_clk edge after it;
   a toggle that lands inside that flop's setup/hold window may resolve to the
   old value and be taken one edge later (see Readings).
@@ -524,26 +733,96 @@ IC_RESET pulse generator
   clock after ``ic_reset_n`` falls, so the returned pulse-running flag reaches
   TCK no later than the acknowledge and ``busy`` has no gap between the
   crossing and the pulse.
+- The acknowledge and pulse-running synchronizers into TCK
+  (vc_sync_2ff_arst) are reset asynchronously by POR to the values the sys
+  side resets to (acknowledge 0, ``ic_reset_n`` 1), so after POR ``busy``
+  (status bit ``rst_busy``) is 0 with TCK stopped. TRST*
+  does not reset them: it touches neither the request nor the pulse.
 
 System-clock crossings
 ======================
 
-=========================  ==================================  ===============================
-signal                     crossing                            note
-=========================  ==================================  ===============================
-ic_reset_n request         toggle + acknowledge (above)        merges, never drops
-sys_persist                vc_sync_2ff                         level
-sys_test_mode              vc_sync_2ff                         level (``mode``)
-sys_fields                 vc_bus_sync (req/ack handshake)     all fields change on one sys
-                                                               edge; a change while a
-                                                               transfer runs is sent next
-engine BRANCH pads         vc_sync_2ff per pin, in TCK          BSR capture of pads is not
-                                                               synchronized (as usual)
-=========================  ==================================  ===============================
+=========================  ====================================  ===============================
+signal                     crossing                              note
+=========================  ====================================  ===============================
+ic_reset_n request         toggle + acknowledge (above)          merges, never drops
+sys_persist                vc_sync_2ff                           level
+sys_test_mode              vc_sync_2ff                           level (``mode``)
+sys_fields                 vc_bus_sync (req/ack handshake)       all fields change on one sys
+                           with a source-reset path              edge; a change while a
+                                                                 transfer runs is sent next;
+                                                                 follows TRST* with TCK stopped
+engine BRANCH pads         vc_sync_2ff per pin, in TCK           BSR capture of pads is not
+                                                                 synchronized (as usual)
+=========================  ====================================  ===============================
 
 The bus synchronizer's source side samples the fields on rising TCK edges,
-so a field change reaches sys_fields only while TCK runs (testers keep TCK
-running in Run-Test/Idle). Its source-side flops are reset by POR only.
+so a field change written by a scan or SET_FIELD reaches sys_fields only while
+TCK runs (testers keep TCK running in Run-Test/Idle). The fields' TRST*
+reset reaches it without TCK.
+
+Field crossing (vc_bus_sync), in order:
+
+- Source, rising TCK: when no transfer is in flight (request toggle equal to
+  the synchronized acknowledge) and the fields differ from the hold register,
+  the hold register loads them and the request toggles. The request toggle
+  and the acknowledge synchronizer (vc_sync_2ff_arst) are reset by POR only.
+  The hold register is reset asynchronously to FIELD_RESET by ``tck_rst_n``,
+  with the fields (source-value reset, ``src_data_arst_n``).
+- Destination, sys_clk: the request passes a vc_sync_2ff. At an edge where it
+  differs from the acknowledge and no word is being checked, the destination
+  takes the hold register into a candidate register; the candidate goes to
+  sys_fields, and the acknowledge toggles, three sys_clk edges later. All
+  fields change on that one edge.
+- Latency: with the source idle, a field change is sampled at the next
+  rising TCK edge and shown at the sixth sys_clk edge after it (two
+  synchronizer edges, the edge that takes the candidate, three check edges).
+  If a transfer is in flight, the change waits for its acknowledge (two
+  rising TCK edges to synchronize it, sampled at the third). Worst case in
+  zero-delay simulation: 12 sys_clk edges plus 3 rising TCK edges after the
+  change, counted one clock after the other; each synchronizer whose first
+  stage resolves late adds one edge of its clock (14 plus 4).
+- Source-reset path: ``tck_rst_n`` enters sys_clk through a vc_reset_sync
+  (asserts at once, releases two edges after TRST* rises) and a vc_sync_2ff,
+  giving ``src_live``, low from at most three sys_clk edges after TRST*
+  falls until at least four after it rises. While it is low, sys_fields
+  loads FIELD_RESET as one word at each edge, and no candidate is taken or
+  presented; a candidate being checked is dropped and its request is taken
+  again when ``src_live`` rises.
+
+Why this carries only whole values at any instant of TRST*:
+
+- The hold register changes only while no transfer is in flight, except at
+  TRST*, when it goes to FIELD_RESET at once. A mixed word the source samples
+  at a rising edge that TRST* cuts is overwritten by that reset; after TRST*
+  the hold register is FIELD_RESET or a later whole field value.
+- A candidate taken at the edge where TRST* changes the hold register may be
+  mixed; ``src_live`` is low at the third edge after it at the latest (the
+  first vc_sync_2ff stage may resolve late once), so it is dropped, never
+  presented. A candidate taken earlier is a whole field value from before
+  TRST*, presented before FIELD_RESET or dropped.
+- The acknowledge is given only when a candidate is presented, so a request
+  the destination drops stays pending and the source keeps the hold register:
+  no word is lost, whatever the clock ratio. A request in flight at TRST* is
+  presented after ``src_live`` rises with the hold register's value then,
+  FIELD_RESET or later, so no stale word follows FIELD_RESET.
+- The request toggle stays POR-only: a TRST* neither fakes nor cancels a
+  transfer, and the IC_RESET request flops are untouched by all this.
+
+::
+
+      TRST* at t0 while a word W crosses, TCK stopped, released at t1
+      sys_clk edge       e (near t0)   e+1        e+2         e+3        ...  >= 4 after t1   +4
+      hold register      W -> RESET    RESET      RESET       RESET           RESET          RESET
+      src_live           1             1 or 0     1 or 0      0               -> 1           1
+      candidate          mixed or W    (dropped at the first edge src_live is low)
+      sys_fields         old           old        old/RESET   RESET           RESET          RESET
+      request W          pending       pending    pending     pending         taken again    -> RESET, ack
+
+What zero-delay simulation cannot show: a TRST* inside a flop's setup and
+hold window, where some bits take the new value and some do not; the
+argument above covers it. TRST* and POR are assumed at least the cells'
+minimum reset pulse width.
 
 Reset scheme
 ============
@@ -551,42 +830,58 @@ Reset scheme
 ``tck_rst_n`` = TRST* AND POR. Asynchronous reset is used only where the
 state must be right with TCK stopped:
 
-=================================  ===========  =====================================================
-flops                              reset        why asynchronous
-=================================  ===========  =====================================================
-TAP state, IR update stage         tck_rst_n    1149.1: TRST* puts the TAP in Test-Logic-Reset
-                                                with no TCK edge
-persistence, pin-control flops     tck_rst_n    pins back on system logic at TRST*/POR, TCK stopped
-ControlR update flops              ctrl_reset_n the article's Figure 5 preset, from a flop
-engine control and status          tck_rst_n    TRST* aborts a program with TCK stopped
-INIT_DATA fields, ENTRY_PC,        tck_rst_n    TRST* and POR restore the reset configuration
-addr_range flag                                 with TCK stopped
-TDO, TDO enable                    tck_rst_n    TDO driver off from power-up
-program valid bits                 por_n        the program survives TRST*
-IC_RESET request, pending flag,    por_n        seen by sys_clk: a TRST* must not fake a request
-bus-sync source side
-vc_reset_sync flop pair            por_n        the sys_clk domain enters reset with sys_clk
-                                                stopped
-=================================  ===========  =====================================================
+=================================  ============  =====================================================
+flops                              reset         why asynchronous
+=================================  ============  =====================================================
+TAP state, IR update stage         tck_rst_n     1149.1: TRST* puts the TAP in Test-Logic-Reset
+                                                 with no TCK edge
+persistence, Mode, ModeIn          tck_rst_n     pins back on system logic at TRST*/POR, TCK stopped
+ControlR preset request            tck_rst_n     first stage set, second cleared: the preset lands
+(preset_req, preset_due)                         at the second falling edge after TRST*/POR is
+                                                 released, with Mode already low
+gated Reset* (ctrl_reset_n)        tck_rst_n     set (released): the preset waits for that edge;
+                                                 releasing a preset changes no update value, so
+                                                 this moves no pad
+HighZ                              none          cleared at the first falling edge after TRST*/POR
+                                                 falls (during it if TCK runs),
+                                                 masked by Mode = 0; an asynchronous clear would
+                                                 fall with Mode, two inputs of the pad-enable path
+                                                 at once (unknown after POR until TCK runs, masked)
+ControlR update flops              ctrl_reset_n  the article's Figure 5 preset, from a flop
+engine control and status          tck_rst_n     TRST* aborts a program with TCK stopped
+INIT_DATA fields, ENTRY_PC,        tck_rst_n     TRST* and POR restore the reset configuration
+addr_range flag                                  with TCK stopped
+program write pending flags        tck_rst_n     TRST* cancels a write in progress: a loaded word
+(write_pending, commit_pending)                  is always a whole word
+field hold register (bus-sync      tck_rst_n     follows the fields' reset at once, so no mixed or
+source)                                          stale word is sent after TRST*
+field source-reset path            tck_rst_n     vc_reset_sync in sys_clk: sys_fields follows TRST*
+                                                 with TCK stopped
+TDO, TDO enable                    tck_rst_n     TDO driver off from power-up
+program valid bits                 por_n         the program survives TRST*
+IC_RESET request, pending flag,    por_n         seen by sys_clk: a TRST* must not fake or cancel
+bus-sync request toggle                          a request or a transfer
+acknowledge and pulse-running      por_n         vc_sync_2ff_arst, to the sys side's reset values
+synchronizers (vc_rstgen), bus-                  (0, and ic_reset_n 1): ``rst_busy`` and "in
+sync acknowledge synchronizer                    flight" are defined after POR with TCK stopped
+vc_reset_sync flop pair            por_n         the sys_clk domain enters reset with sys_clk
+                                                 stopped
+=================================  ============  =====================================================
 
 Every other control flop resets synchronously: in the TCK domain from the
 Test-Logic-Reset decode (the readback pointer), in the sys_clk domain from
 ``sys_rst_n``, the output of vc_reset_sync on por_n. Shift stages, BC_1
-update flops, the store's words and the pad synchronizers are datapath and
-have no reset. Three control synchronizers have no reset either: the
-acknowledge and pulse-running synchronizers of vc_rstgen and the acknowledge
-synchronizer of vc_bus_sync, in the TCK domain. Resetting them would need a
-TCK-domain copy of POR; a stale value after power-up only reads as "in
-flight" or busy, which clears two TCK edges after the sys_clk side leaves
-reset, and the TAP needs at least six TCK edges to issue a request.
+update flops, the store's words, the staged program address and word, and
+the pad synchronizers are datapath and have no reset.
 
-Reset-domain crossings. TRST* resets the fields asynchronously while the bus
-synchronizer's source side (POR only) samples them on rising TCK edges, so a
-TRST* that lands inside that sampling window can send one mixed word to
-``sys_fields``; the reset word follows in the next transfer. Likewise a TRST*
-at the falling edge in Update-DR that writes a program word can leave that one
-word partly written. Both are the usual race of an asynchronous reset against
-a clock edge and are listed as known issues.
+Reset-domain crossings. TRST* is asynchronous to TCK and to sys_clk, so at
+the edge it cuts, each flop that a TRST*-cleared enable or a TRST*-reset
+value feeds may or may not take its new value. The three places where that
+could have left a wrong value are built so that it cannot: the pad controls
+change one cell input per event (section `Persistence and pin control`_),
+the program store writes a word in three edges (section
+`INIT_DATA register`_), and the field crossing drops any word taken near a
+TRST* and re-sends (section `System-clock crossings`_).
 
 Targets
 =======
@@ -653,6 +948,24 @@ a TCK period but could start the chip's reset before the pins clamp when
 sys_clk runs faster than twice TCK, so the block does not. The bound of three
 edges is what simulation measures; a metastable first-stage capture can add
 one edge in silicon, the usual uncertainty of a two-flop synchronizer.
+
+HighZ under Mode. HighZ gates only the test-side enable in front of the Mode
+mux, not the pad enable after it, so "all drivers off" is Mode and HighZ
+together. The pads behave as the instruction table
+says at every Update-IR; the internal HighZ net is preloaded before Mode rises
+and cleared after Mode falls, edges where it is masked. A Mode or HighZ toggle
+count across Test-Logic-Reset with persistence on is unaffected: with
+persistence on Mode is 1, and HighZ moves only at Update-IR.
+
+ControlR preset timing. "Reset* presets ControlR in Test-Logic-Reset" is read
+as: requested at each falling edge in Test-Logic-Reset with persistence off,
+applied two falling edges later. Under Mode = 0 the ControlR update value
+reaches no pad, and the next Update-DR or DRIVE comes later still, so no pad
+can tell the two readings apart.
+
+sys_fields after TRST*. The chip sees the fields' TRST* reset within a few
+sys_clk cycles even with TCK stopped (section `System-clock crossings`_); the
+IR, persistence and pins reset at once, asynchronously, as before.
 
 Limits. NUM_GROUPS is at most 16 and NUM_FIELDS at most 16, the reach of the
 4-bit indices in DRIVE and SET_FIELD.

@@ -1,4 +1,5 @@
-# Formal proofs: one SymbiYosys proof per unit (formal/<unit>.sby), results under build/formal/.
+# Formal proofs: one SymbiYosys proof per unit (formal/<unit>.sby: k-induction with yices or
+# boolector, or PDR), results under build/formal/.
 # The target fails on any failed, errored, timed-out or undecided property.
 BUILD ?= build
 SBY ?= sby
@@ -7,7 +8,7 @@ FORMAL_DIR := $(abspath $(BUILD)/formal)
 
 .PHONY: formal
 formal:
-	@for tool in $(SBY) yosys yosys-smtbmc yices-smt2 python3; do \
+	@for tool in $(SBY) yosys yosys-smtbmc yices-smt2 boolector yosys-abc python3; do \
 	  command -v $$tool > /dev/null || { echo "FORMAL-FAIL: $$tool not found"; exit 1; }; \
 	done
 	@mkdir -p $(FORMAL_DIR)

@@ -5,8 +5,11 @@ rtl/vc_drive_if.sv
 rtl/vc_prog_if.sv
 rtl/vc_rst_req_if.sv
 rtl/common/vc_sync_2ff.sv
+rtl/common/vc_sync_2ff_arst.sv
 rtl/common/vc_reset_sync.sv
 rtl/common/vc_bus_sync.sv
+rtl/common/vc_cell_mux2.sv
+rtl/common/vc_cell_and2b.sv
 rtl/vc_decode.sv
 rtl/vc_tap_fsm.sv
 rtl/vc_ir.sv

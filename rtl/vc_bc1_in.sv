@@ -33,6 +33,13 @@ module vc_bc1_in (
   end
 
   assign scan_out = shift_q;
-  assign core_in  = mode_in ? update_q : pad_in;
+
+  // Library mux cell: ModeIn and the update flop never move at one edge.
+  vc_cell_mux2 u_core_mux (
+      .in0(pad_in),
+      .in1(update_q),
+      .sel(mode_in),
+      .y  (core_in)
+  );
 
 endmodule

@@ -39,6 +39,14 @@ module vc_bc1_out (
   end
 
   assign scan_out = shift_q;
-  assign pad_out  = mode ? update_q : core_out;
+
+  // Library mux cell: Mode and the update flop never move at one edge, and the
+  // cell gives one clean transition for either.
+  vc_cell_mux2 u_pad_mux (
+      .in0(core_out),
+      .in1(update_q),
+      .sel(mode),
+      .y  (pad_out)
+  );
 
 endmodule

@@ -21,6 +21,7 @@ module vc_bc_ctrlr #(
 
   logic shift_q;
   logic update_q;
+  logic test_oe;
 
   // Capture/shift stage: datapath, no reset.
   always_ff @(posedge tck) begin
@@ -44,6 +45,23 @@ module vc_bc_ctrlr #(
   end
 
   assign scan_out = shift_q;
-  assign pad_oe   = highz ? 1'b0 : (mode ? update_q : core_oe);
+
+  // HighZ gates only the test-side enable, in front of the Mode mux: the
+  // persistence controller moves HighZ, Mode and the preset at different edges,
+  // so each cell sees one input change per edge (specification, Persistence and
+  // pin control). Both are library cells, so synthesis cannot merge them into
+  // a gate network with a static hazard.
+  vc_cell_and2b u_highz_gate (
+      .a  (update_q),
+      .b_n(highz),
+      .y  (test_oe)
+  );
+
+  vc_cell_mux2 u_oe_mux (
+      .in0(core_oe),
+      .in1(test_oe),
+      .sel(mode),
+      .y  (pad_oe)
+  );
 
 endmodule

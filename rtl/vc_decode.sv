@@ -46,6 +46,7 @@ module vc_decode
     OP_BYPASS
   };
 
+  /* verilator coverage_off */  // names a parameter in elaboration messages only
   function automatic string op_name(input int unsigned index);
     case (index)
       0: return "OP_BYPASS";
@@ -62,6 +63,7 @@ module vc_decode
       default: return $sformatf("EXT_OPCODES[%0d]", index - NUM_STD);
     endcase
   endfunction
+  /* verilator coverage_on */
 
   if (IR_LEN < MIN_IR_LEN || IR_LEN > MAX_IR_LEN) begin : g_bad_ir_len
     $error("IR_LEN must be %0d..%0d", MIN_IR_LEN, MAX_IR_LEN);

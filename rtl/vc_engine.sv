@@ -47,6 +47,7 @@ module vc_engine
   // group may be shorter. A group index past NUM_GROUPS takes the nominal
   // PINS_PER_CTRL width, so a wrong index with well-formed data reports
   // GROUP_RANGE, the error that names the real fault.
+  /* verilator coverage_off */  // constant function: runs at elaboration only
   function automatic logic [MAX_GROUPS*DRIVE_DATA_W-1:0] drive_reserved_table();
     logic [MAX_GROUPS*DRIVE_DATA_W-1:0] table_bits;
     int                                 group_width;
@@ -64,6 +65,7 @@ module vc_engine
     end
     return table_bits;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [MAX_GROUPS*DRIVE_DATA_W-1:0] DRIVE_RESERVED = drive_reserved_table();
 
@@ -283,9 +285,11 @@ module vc_engine
             pulse_req_d = 1'b1;
             advance     = 1'b1;
           end
+          /* verilator coverage_off */  // unreachable: opcodes 110 and 111 stop as BAD_OPCODE first
           default: begin
             // Opcodes 110 and 111 are caught as BAD_OPCODE above.
           end
+          /* verilator coverage_on */
         endcase
       end
 

@@ -101,8 +101,9 @@ module vc_init_data
   end
 
   // ------------------------------------------------------------------
-  // Program store: one word per scan, written at the falling edge in
-  // Update-DR, so a scan cut short by Test-Logic-Reset writes nothing.
+  // Program store: one word per scan, requested at the falling edge in
+  // Update-DR (so a scan cut short by Test-Logic-Reset writes nothing) and
+  // written by the store over that edge and the next two.
   // ------------------------------------------------------------------
   assign store_wr_en = update_sel && shifted_prog_we && shifted_addr_in_range;
 
@@ -110,6 +111,7 @@ module vc_init_data
       .CMD_DEPTH(CMD_DEPTH)
   ) u_prog_store (
       .tck        (tck),
+      .tck_rst_n  (tck_rst_n),
       .por_n      (por_n),
       .wr_en      (store_wr_en),
       .wr_addr    (shifted_prog_addr[PC_W-1:0]),

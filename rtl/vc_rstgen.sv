@@ -57,25 +57,25 @@ module vc_rstgen
     end
   end
 
-  // No reset on the returning synchronizers: after power-up a stale value
-  // only reads as busy or in flight, which clears two TCK edges after the
-  // sys_clk side leaves reset; a request meanwhile is kept pending.
-  vc_sync_2ff #(
+  // The returning synchronizers reset with POR, TCK stopped, to the values the
+  // sys_clk side resets to (acknowledge 0, no pulse), so busy is defined from
+  // power-up. TRST* leaves them: it touches neither a request nor a pulse.
+  vc_sync_2ff_arst #(
       .RESET_VALUE(1'b0)
   ) u_ack_sync (
-      .clk  (tck),
-      .rst_n(1'b1),
-      .d    (ack_toggle),
-      .q    (ack_at_tck)
+      .clk   (tck),
+      .arst_n(por_n),
+      .d     (ack_toggle),
+      .q     (ack_at_tck)
   );
 
-  vc_sync_2ff #(
+  vc_sync_2ff_arst #(
       .RESET_VALUE(1'b1)
   ) u_running_sync (
-      .clk  (tck),
-      .rst_n(1'b1),
-      .d    (ic_reset_n),
-      .q    (reset_n_at_tck)
+      .clk   (tck),
+      .arst_n(por_n),
+      .d     (ic_reset_n),
+      .q     (reset_n_at_tck)
   );
 
   assign rst_req.busy = req_pending || req_in_flight || !reset_n_at_tck;

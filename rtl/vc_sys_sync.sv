@@ -8,6 +8,7 @@ module vc_sys_sync
         (NUM_FIELDS * FIELD_W)'(FIELD_RESET_DEFAULT)
 ) (
     input  logic                                           tck,
+    input  logic                                           tck_rst_n,
     input  logic                                           por_n,
     input  logic                                           sys_clk,
     input  logic                                           sys_rst_n,
@@ -40,18 +41,20 @@ module vc_sys_sync
 
   // The fields update on falling TCK edges; the source side samples them on
   // rising edges, half a period later, so a TCK-driven change is never seen
-  // mid-way (an asynchronous TRST* is the exception: specification, Reset
-  // scheme).
+  // mid-way. TRST* resets them asynchronously: that is the source-value reset,
+  // which the synchronizer carries to sys_fields on its own, TCK stopped or
+  // not. The handshake itself stays on POR, so TRST* never fakes a transfer.
   vc_bus_sync #(
       .WIDTH      (NUM_FIELDS * FIELD_W),
       .RESET_VALUE(FIELD_RESET)
   ) u_field_sync (
-      .src_clk   (tck),
-      .src_arst_n(por_n),
-      .src_data  (fields),
-      .dst_clk   (sys_clk),
-      .dst_rst_n (sys_rst_n),
-      .dst_data  (sys_fields)
+      .src_clk        (tck),
+      .src_arst_n     (por_n),
+      .src_data_arst_n(tck_rst_n),
+      .src_data       (fields),
+      .dst_clk        (sys_clk),
+      .dst_rst_n      (sys_rst_n),
+      .dst_data       (sys_fields)
   );
 
 endmodule

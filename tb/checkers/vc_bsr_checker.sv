@@ -1,14 +1,15 @@
 `timescale 1ns / 1ps
-// Bound checker of vc_bsr, the pin-change rule: under boundary-scan control pad_out, pad_oe and
-// isolated core_in move only at a falling edge in Update-IR or Update-DR (BSR selected), at the
-// falling edge after a DRIVE (its group), or at a Reset*; HIGHZ keeps every driver off.
+// Bound checker of vc_bsr, the pin-change rule: under boundary-scan control (Mode) pad_out, pad_oe
+// and isolated core_in move only at a falling edge in Update-IR or Update-DR (BSR selected), at
+// the falling edge after a DRIVE (its group), or as Mode falls; Mode and HighZ keep drivers off.
 module vc_bsr_checker
   import vc_pkg::*;
 #(
     parameter int unsigned NUM_PINS = NUM_PINS_DEFAULT,
     parameter int unsigned PINS_PER_CTRL = PINS_PER_CTRL_DEFAULT,
     // 1 only in the checker's own probe bench: a violation is counted and named, not fatal.
-    parameter bit PROBE = 1'b0
+    parameter bit PROBE = 1'b0,
+    localparam int unsigned NUM_GROUPS = num_groups(NUM_PINS, PINS_PER_CTRL)
 ) (
     input logic                         tck,
     input tap_state_e                   state,
@@ -21,7 +22,10 @@ module vc_bsr_checker
     input logic       [GROUP_IDX_W-1:0] drive_group,
     input logic       [   NUM_PINS-1:0] pad_out,
     input logic       [   NUM_PINS-1:0] pad_oe,
-    input logic       [   NUM_PINS-1:0] core_in
+    input logic       [   NUM_PINS-1:0] core_in,
+    input logic       [   NUM_PINS-1:0] pad_in,
+    input logic       [   NUM_PINS-1:0] core_out,
+    input logic       [ NUM_GROUPS-1:0] core_oe
 );
 
   string fail_tag;
@@ -49,23 +53,19 @@ module vc_bsr_checker
     end
   endfunction
 
-  // The BSR sees TRST*/POR only through the gated Reset*, which they force low.
+  // The BSR does not see TRST*/POR; they clear Mode and ModeIn, which ends test control. Every
+  // check here holds while Mode (ModeIn for core_in) stays set, where a reset cannot act unseen.
   int unsigned edges_seen = 0;
-  bit          reset_between_edges = 1'b0;
-  always @(posedge tck or negedge tck or negedge ctrl_reset_n) begin
-    if (!ctrl_reset_n) reset_between_edges <= 1'b1;
-    else reset_between_edges <= 1'b0;
-  end
   always @(posedge tck or negedge tck) begin
     if (edges_seen < 4) edges_seen <= edges_seen + 1;
   end
 
   logic checked;
-  assign checked = (edges_seen >= 2) && !reset_between_edges && ctrl_reset_n;
+  assign checked = (edges_seen >= 2);
 
-  // A falling edge at which the rule lets a pin move. Test-Logic-Reset with persistence off
-  // and TRST*/POR pull the gated Reset* low, which suspends the check; with persistence on,
-  // Test-Logic-Reset is not an allowed edge.
+  // A falling edge at which the rule lets a pin move under Mode. Test-Logic-Reset with
+  // persistence off and TRST*/POR release the pins by clearing Mode, after which they are not
+  // under test control; with persistence on, Test-Logic-Reset is not an allowed edge.
   logic bsr_update;
   assign bsr_update = (state == TAP_UPDATE_DR) && (dr_sel == DR_BSR);
   logic allowed_fall;
@@ -77,22 +77,21 @@ module vc_bsr_checker
   longint unsigned test_control_edges = 0;
   always @(posedge tck or negedge tck) begin
     if (checked) edges_checked <= edges_checked + 1;
-    if (checked && (mode || highz)) test_control_edges <= test_control_edges + 1;
+    if (checked && mode) test_control_edges <= test_control_edges + 1;
   end
 
   final begin
     $display("CHECKER vc_bsr_checker %m: %0d edges, %0d under test control, %0d pin events",
              edges_checked, test_control_edges, pin_events_checked);
-    if (edges_checked == 0) $display("%s checked no TCK edge after Reset*", fail_tag);
+    if (edges_checked == 0) $display("%s checked no TCK edge", fail_tag);
   end
 
   // Event-level form of the rule, per pin: the falling edge is recorded in the active region,
   // before the flops it clocks settle, with the pins it may move (all of them at Update-IR and
   // at a BSR Update-DR, the DRIVE group's after a DRIVE). Any other move of a pin under test
-  // control, between edges included, fails. A gated Reset* assertion is a TRST*/POR or a
-  // Test-Logic-Reset with persistence off, where the rule lets every pin return.
+  // control, between edges included, fails. A move in which Mode (ModeIn) falls is a return to
+  // system logic, checked in vc_tpc_checker for when Mode may fall.
   realtime                fall_time = -1.0;
-  realtime                reset_time = -1.0;
   logic    [NUM_PINS-1:0] fall_pad_mask = '0;
   logic    [NUM_PINS-1:0] fall_core_mask = '0;
   always @(negedge tck) begin
@@ -105,7 +104,6 @@ module vc_bsr_checker
       end
     end
   end
-  always @(negedge ctrl_reset_n) reset_time = $realtime;
 
   logic [NUM_PINS-1:0] pad_out_seen;
   logic [NUM_PINS-1:0] pad_oe_seen;
@@ -116,9 +114,9 @@ module vc_bsr_checker
     logic                exempt;
     pad_moved = '0;
     if (mode === 1'b1) pad_moved = pad_moved | (pad_out ^ pad_out_seen);
-    if (mode === 1'b1 || highz === 1'b1) pad_moved = pad_moved | (pad_oe ^ pad_oe_seen);
+    if (mode === 1'b1) pad_moved = pad_moved | (pad_oe ^ pad_oe_seen);
     core_moved = (mode_in === 1'b1) ? (core_in ^ core_in_seen) : '0;
-    exempt = (edges_seen < 2) || (ctrl_reset_n !== 1'b1) || (reset_time == $realtime);
+    exempt = (edges_seen < 2);
     if (!exempt && (pad_moved != '0 || core_moved != '0)) begin
       pin_events_checked++;
       if (fall_time != $realtime) begin
@@ -141,11 +139,9 @@ module vc_bsr_checker
   end
 
   a_pads_move_only_at_allowed_edges :
-  assert property (@(tck) (checked && ($past(
+  assert property (@(tck) (checked && $past(
       mode
-  ) || $past(
-      highz
-  ) || mode || highz) && ($changed(
+  ) && mode && ($changed(
       pad_out
   ) || $changed(
       pad_oe
@@ -169,8 +165,24 @@ module vc_bsr_checker
   else violation("isolated core_in changed outside a falling edge in a BSR Update-DR");
 
   a_highz_drivers_off :
-  assert property (@(tck) highz |-> (pad_oe == '0))
-  else violation("HIGHZ set but a pad driver is on");
+  assert property (@(tck) (mode && highz) |-> (pad_oe == '0))
+  else violation("Mode and HighZ set but a pad driver is on");
+
+  // Under Mode = 0 the pads follow the system, whatever HighZ and the update stage hold; likewise
+  // the core inputs under ModeIn = 0.
+  logic [NUM_PINS-1:0] core_oe_pins;
+  always_comb begin
+    for (int unsigned pin = 0; pin < NUM_PINS; pin++)
+    core_oe_pins[pin] = core_oe[pin/PINS_PER_CTRL];
+  end
+
+  a_system_pads_without_mode :
+  assert property (@(tck) (checked && !mode) |-> (pad_out == core_out && pad_oe == core_oe_pins))
+  else violation("Mode clear but a pad does not follow core_out/core_oe");
+
+  a_system_core_in_without_mode_in :
+  assert property (@(tck) (checked && !mode_in) |-> (core_in == pad_in))
+  else violation("ModeIn clear but a core input does not follow its pad");
 
 endmodule
 
@@ -189,5 +201,8 @@ bind vc_bsr vc_bsr_checker #(
     .drive_group (drive.group),
     .pad_out     (pad_out),
     .pad_oe      (pad_oe),
-    .core_in     (core_in)
+    .core_in     (core_in),
+    .pad_in      (pad_in),
+    .core_out    (core_out),
+    .core_oe     (core_oe)
 );

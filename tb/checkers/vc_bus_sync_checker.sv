@@ -1,11 +1,16 @@
-// Bound checker of vc_bus_sync: the held source word is stable and the request toggle does not
-// move while a transfer is in flight; the destination word changes only at an edge that sees a
-// new request, and then takes the whole held word. Prints its event counts at the end of the run.
+// Bound checker of vc_bus_sync: the held source word is stable (but for a source-value reset) and
+// the request toggle does not move while a transfer is in flight; the destination word changes
+// only to the reset value while the source-reset path is low, or as a word is presented with its
+// acknowledge, and then it is the whole word held when it was taken, CHECK_EDGES edges earlier.
 module vc_bus_sync_checker #(
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    // Destination edges from taking a word to presenting it (the specification's three).
+    parameter int unsigned CHECK_EDGES = 3
 ) (
     input logic             src_clk,
     input logic             src_arst_n,
+    input logic             src_data_arst_n,
     input logic             dst_clk,
     input logic             dst_rst_n,
     input logic [WIDTH-1:0] hold_data,
@@ -13,6 +18,7 @@ module vc_bus_sync_checker #(
     input logic             ack_at_src,
     input logic             req_at_dst,
     input logic             ack_toggle,
+    input logic             src_live,
     input logic [WIDTH-1:0] dst_data
 );
 
@@ -31,6 +37,7 @@ module vc_bus_sync_checker #(
   // Checks start after the first reset of each side and skip the first edge after any reset.
   bit src_armed = 1'b0;
   bit src_reset_between_edges = 1'b0;
+  bit src_data_reset_between_edges = 1'b0;
   always @(posedge src_clk or negedge src_arst_n) begin
     if (!src_arst_n) begin
       src_armed <= 1'b1;
@@ -38,6 +45,10 @@ module vc_bus_sync_checker #(
     end else begin
       src_reset_between_edges <= 1'b0;
     end
+  end
+  always @(posedge src_clk or negedge src_data_arst_n) begin
+    if (!src_data_arst_n) src_data_reset_between_edges <= 1'b1;
+    else src_data_reset_between_edges <= 1'b0;
   end
 
   bit dst_armed = 1'b0;
@@ -63,7 +74,7 @@ module vc_bus_sync_checker #(
       src_checked
   ) && $past(
       in_flight
-  )) |-> $stable(
+  ) && !src_data_reset_between_edges && src_data_arst_n) |-> $stable(
       hold_data
   ))
   else begin
@@ -84,41 +95,69 @@ module vc_bus_sync_checker #(
     $fatal(1);
   end
 
-  a_dst_changes_on_request :
-  assert property (@(posedge dst_clk) (dst_checked && $past(
-      dst_checked
-  ) && $changed(
-      dst_data
-  )) |-> $past(
-      req_at_dst != ack_toggle
-  ))
+  // A source-value reset sets the held word to the reset value at once.
+  a_hold_reset_value :
+  assert property (@(posedge src_clk) (src_armed && !src_data_arst_n) |-> (hold_data == RESET_VALUE))
   else begin
-    $display("%s destination word changed without a new request", fail_tag);
+    $display("%s held source word is not the reset value during a source-value reset", fail_tag);
     $fatal(1);
   end
 
-  a_dst_takes_whole_word :
+  a_dst_changes_on_present_or_reset :
   assert property (@(posedge dst_clk) (dst_checked && $past(
       dst_checked
   ) && $changed(
       dst_data
-  )) |-> (dst_data == $past(
-      hold_data
+  )) |-> ($changed(
+      ack_toggle
+  ) || (!$past(
+      src_live
+  ) && dst_data == RESET_VALUE)))
+  else begin
+    $display("%s destination word changed without a presented word or the source-reset path",
+             fail_tag);
+    $fatal(1);
+  end
+
+  a_reset_path_shows_reset_value :
+  assert property (@(posedge dst_clk) (dst_checked && $past(
+      dst_checked
+  ) && !$past(
+      src_live
+  )) |-> (dst_data == RESET_VALUE && $stable(
+      ack_toggle
   )))
   else begin
-    $display("%s destination word is not the held source word", fail_tag);
+    $display("%s source-reset path low, yet the destination is not the reset value or acknowledged",
+             fail_tag);
+    $fatal(1);
+  end
+
+  a_present_takes_whole_word :
+  assert property (@(posedge dst_clk) (dst_checked && $past(
+      dst_checked, CHECK_EDGES + 1
+  ) && $changed(
+      ack_toggle
+  )) |-> (dst_data == $past(
+      hold_data, CHECK_EDGES + 1
+  )))
+  else begin
+    $display("%s presented word is not the source word held %0d edges before", fail_tag,
+             CHECK_EDGES);
     $fatal(1);
   end
 
   int unsigned in_flight_edges_checked = 0;
   int unsigned dst_edges_checked = 0;
   int unsigned dst_updates = 0;
+  logic ack_seen = 1'b0;
   always @(posedge src_clk) if (src_checked && in_flight) in_flight_edges_checked++;
   always @(posedge dst_clk) begin
     if (dst_checked) begin
       dst_edges_checked++;
-      if (req_at_dst != ack_toggle) dst_updates++;
+      if (ack_toggle != ack_seen) dst_updates++;
     end
+    ack_seen = ack_toggle;
   end
 
   final begin
@@ -130,16 +169,19 @@ module vc_bus_sync_checker #(
 endmodule
 
 bind vc_bus_sync vc_bus_sync_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH      (WIDTH),
+    .RESET_VALUE(RESET_VALUE)
 ) u_vc_bus_sync_checker (
-    .src_clk   (src_clk),
-    .src_arst_n(src_arst_n),
-    .dst_clk   (dst_clk),
-    .dst_rst_n (dst_rst_n),
-    .hold_data (hold_data),
-    .req_toggle(req_toggle),
-    .ack_at_src(ack_at_src),
-    .req_at_dst(req_at_dst),
-    .ack_toggle(ack_toggle),
-    .dst_data  (dst_data)
+    .src_clk        (src_clk),
+    .src_arst_n     (src_arst_n),
+    .src_data_arst_n(src_data_arst_n),
+    .dst_clk        (dst_clk),
+    .dst_rst_n      (dst_rst_n),
+    .hold_data      (hold_data),
+    .req_toggle     (req_toggle),
+    .ack_at_src     (ack_at_src),
+    .req_at_dst     (req_at_dst),
+    .ack_toggle     (ack_toggle),
+    .src_live       (src_live),
+    .dst_data       (dst_data)
 );

@@ -1,5 +1,5 @@
-// Simulation twin of the vc_rstgen proof in formal/: the request toggle (falling TCK) and the
-// pulse width (sys_clk), as concurrent SVA bound to every vc_rstgen.
+// Simulation twin of the vc_rstgen proof in formal/: the request toggle (falling TCK), the
+// IC_RESET latency and the pulse width (sys_clk), as concurrent SVA bound to every vc_rstgen.
 // A reset between two edges, which the proof models as one reset step, is tracked by a flag.
 
 module vc_formal_twins_rstgen #(
@@ -13,7 +13,8 @@ module vc_formal_twins_rstgen #(
     input logic req_pending,
     input logic req_toggle,
     input logic ack_at_tck,
-    input logic req_edge,
+    input logic req_at_sys,
+    input logic req_seen,
     input logic ic_reset_n,
     input int   cycles_left
 );
@@ -54,36 +55,66 @@ module vc_formal_twins_rstgen #(
       || (toggle_stable && req_pending)))
   else $fatal(1, "FAIL %m: rst_request_kept_in_flight");
 
-  // sys clocks since the last request edge, saturating past the pulse width.
+  // sys_clk side, end to end from the TCK-side toggle, as in the proof: an edge that reads the
+  // toggle different from the previous edge is the first edge after a flip (the value it reads
+  // is the one the synchronizer's first stage takes); the third edge after it must leave
+  // ic_reset_n low, and the pulse lasts exactly RST_CYCLES clocks from the last start. In reset
+  // the edge reads the synchronizer's reset value. Each assertion samples before its edge, so it
+  // checks the state that the previous edge left.
+  localparam int unsigned LATENCY_EDGES = 3;
   localparam int unsigned NO_REQUEST = RST_CYCLES + 1;
-  int unsigned since_request = NO_REQUEST;
   bit          sys_reset_seen = 1'b0;
+  logic        toggle_at_sys;
+  int unsigned sys_since_flip = 0;
+  int unsigned since_start = NO_REQUEST;
+  logic        flip_seen;
+  logic        start_now;
+  assign flip_seen = (req_toggle != toggle_at_sys);
+  assign start_now = !flip_seen && (sys_since_flip == LATENCY_EDGES - 1);
+
   always @(posedge sys_clk) begin
     if (!sys_rst_n) begin
-      since_request  <= NO_REQUEST;
+      toggle_at_sys  <= 1'b0;
       sys_reset_seen <= 1'b1;
-    end else if (req_edge) begin
-      since_request <= 1;
-    end else if (since_request != NO_REQUEST) begin
-      since_request <= since_request + 1;
+      sys_since_flip <= 0;
+      since_start    <= NO_REQUEST;
+    end else begin
+      toggle_at_sys <= req_toggle;
+      if (flip_seen) sys_since_flip <= 1;
+      else if (sys_since_flip != 0)
+        sys_since_flip <= (sys_since_flip == LATENCY_EDGES) ? 0 : sys_since_flip + 1;
+      if (start_now) since_start <= 1;
+      else if (since_start != NO_REQUEST) since_start <= since_start + 1;
     end
   end
 
   logic pulse_due;
-  assign pulse_due = (since_request >= 1) && (since_request <= RST_CYCLES);
+  assign pulse_due = (since_start >= 1) && (since_start <= RST_CYCLES);
+
+  rst_latency_three_edges :
+  assert property (@(posedge sys_clk) (sys_reset_seen && sys_rst_n
+      && (sys_since_flip == LATENCY_EDGES)) |-> !ic_reset_n)
+  else $fatal(1, "FAIL %m: rst_latency_three_edges");
 
   rst_pulse_exactly_rst_cycles :
   assert property (@(posedge sys_clk) sys_reset_seen |-> (ic_reset_n == !pulse_due))
   else $fatal(1, "FAIL %m: rst_pulse_exactly_rst_cycles");
 
-  rst_since_request_in_range :
-  assert property (@(posedge sys_clk) sys_reset_seen |-> ((since_request >= 1) && (
-      since_request <= NO_REQUEST)))
-  else $fatal(1, "FAIL %m: rst_since_request_in_range");
+  rst_since_start_in_range :
+  assert property (@(posedge sys_clk) sys_reset_seen |-> ((since_start >= 1) && (
+      since_start <= NO_REQUEST)))
+  else $fatal(1, "FAIL %m: rst_since_start_in_range");
+
+  rst_sync_matches_flip_count :
+  assert property (@(posedge sys_clk) (sys_reset_seen && sys_rst_n) |-> ((sys_since_flip == 0)
+      || ((sys_since_flip == 1) && (req_at_sys != toggle_at_sys) && (req_seen == req_at_sys))
+      || ((sys_since_flip == 2) && (req_at_sys == toggle_at_sys) && (req_seen != req_at_sys))
+      || ((sys_since_flip == 3) && (req_at_sys == toggle_at_sys) && (req_seen == req_at_sys))))
+  else $fatal(1, "FAIL %m: rst_sync_matches_flip_count");
 
   rst_counter_matches_pulse :
   assert property (@(posedge sys_clk) sys_reset_seen |-> (cycles_left == (pulse_due ? (int'(
-      RST_CYCLES) - int'(since_request)) : 0)))
+      RST_CYCLES) - int'(since_start)) : 0)))
   else $fatal(1, "FAIL %m: rst_counter_matches_pulse");
 
 endmodule
@@ -99,7 +130,8 @@ bind vc_rstgen vc_formal_twins_rstgen #(
     .req_pending(req_pending),
     .req_toggle (req_toggle),
     .ack_at_tck (ack_at_tck),
-    .req_edge   (req_edge),
+    .req_at_sys (req_at_sys),
+    .req_seen   (req_seen),
     .ic_reset_n (ic_reset_n),
     .cycles_left(int'(cycles_left))
 );

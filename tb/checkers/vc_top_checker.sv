@@ -90,10 +90,27 @@ module vc_top_checker
   bit                        fall_core_allowed = 1'b0;
   time                       reset_time = 0;
   bit                        last_fall_in_tlr = 1'b0;
+  logic                      fall_mode = 1'b0;
+  // The two-stage ControlR preset request, kept from the TAP state and persistence: the gated
+  // Reset* after a falling edge is the inverse of the request made two falling edges earlier.
+  logic                      shadow_req = 1'b0;
+  logic                      shadow_due = 1'b0;
+  logic                      expected_ctrl_reset_n = 1'b1;
 
   always @(negedge tck) begin
     fall_time  = $time;
     fall_state = state;
+    fall_mode  = mode;
+    if (tck_rst_n !== 1'b1) begin
+      // TCK running during TRST*/POR: the pipeline is held in its reset state.
+      shadow_req = 1'b1;
+      shadow_due = 1'b0;
+      expected_ctrl_reset_n = 1'b1;
+    end else begin
+      expected_ctrl_reset_n = !shadow_due;
+      shadow_due = shadow_req;
+      shadow_req = (state == TAP_TEST_LOGIC_RESET) && (persist == 1'b0);
+    end
     if (state == TAP_UPDATE_IR || state == TAP_UPDATE_DR ||
         (state == TAP_TEST_LOGIC_RESET && persist == 1'b0)) begin
       fall_pin_mask = '1;
@@ -118,6 +135,9 @@ module vc_top_checker
   always @(negedge tck_rst_n) begin
     reset_time = $time;
     last_fall_in_tlr = 1'b0;
+    shadow_req = 1'b1;
+    shadow_due = 1'b0;
+    expected_ctrl_reset_n = 1'b1;
   end
 
   function automatic bit in_reset();
@@ -130,7 +150,7 @@ module vc_top_checker
   always @(pad_out or pad_oe) begin
     logic [NUM_PINS-1:0] changed;
     changed = (pad_out ^ pad_out_seen) | (pad_oe ^ pad_oe_seen);
-    if (checking && !in_reset() && (mode == 1'b1 || highz == 1'b1)) begin
+    if (checking && !in_reset() && mode == 1'b1) begin
       for (int unsigned pin = 0; pin < NUM_PINS; pin++) begin
         if (changed[pin] != 1'b0 && !(fall_time == $time && fall_pin_mask[pin])) begin
           pin_change_violations++;
@@ -172,19 +192,21 @@ module vc_top_checker
       tdo_oe == (state == TAP_SHIFT_IR || state == TAP_SHIFT_DR))
   else fail("TDO_OE does not match the shift states");
 
-  // Mode, HighZ and ModeIn move only at Update-IR, in Test-Logic-Reset with persistence off, and
-  // at TRST*/POR; gated Reset* falls only in Test-Logic-Reset with persistence off and rises at
-  // the next falling edge. Any move in Test-Logic-Reset with persistence on is counted.
-  logic [2:0] held_seen;
+  // Mode and ModeIn move only at Update-IR, in Test-Logic-Reset with persistence off, and at
+  // TRST*/POR; HighZ at Update-IR or, masked, at an edge with Mode clear before it; the gated
+  // Reset* as the preset request two falling edges earlier says. Any move in Test-Logic-Reset
+  // with persistence on is counted.
+  logic [1:0] held_seen;
+  logic       highz_seen;
   logic       ctrl_reset_n_seen;
   always @(mode or highz or mode_in or ctrl_reset_n) begin
     logic held_moved;
-    logic reset_fell;
-    logic reset_rose;
-    held_moved = ({mode, highz, mode_in} != held_seen);
-    reset_fell = (ctrl_reset_n_seen == 1'b1) && (ctrl_reset_n != 1'b1);
-    reset_rose = (ctrl_reset_n_seen != 1'b1) && (ctrl_reset_n == 1'b1);
-    if (checking && !in_reset() && (held_moved || reset_fell || reset_rose)) begin
+    logic highz_moved;
+    logic reset_moved;
+    held_moved  = ({mode, mode_in} != held_seen);
+    highz_moved = (highz != highz_seen);
+    reset_moved = (ctrl_reset_n != ctrl_reset_n_seen);
+    if (checking && !in_reset() && (held_moved || highz_moved || reset_moved)) begin
       if (fall_time != $time) begin
         fail("Mode/HighZ/ModeIn/Reset* changed outside a falling TCK edge");
       end else if (fall_state == TAP_TEST_LOGIC_RESET && persist == 1'b1) begin
@@ -192,13 +214,34 @@ module vc_top_checker
         violation("Mode/HighZ/ModeIn/Reset* toggled in Test-Logic-Reset with persistence on");
       end else if (held_moved && fall_state != TAP_UPDATE_IR &&
                    fall_state != TAP_TEST_LOGIC_RESET) begin
-        fail($sformatf("Mode/HighZ/ModeIn changed at a falling edge in %s", fall_state.name()));
-      end else if (reset_fell && fall_state != TAP_TEST_LOGIC_RESET) begin
-        fail($sformatf("gated Reset* asserted at a falling edge in %s", fall_state.name()));
+        fail($sformatf("Mode/ModeIn changed at a falling edge in %s", fall_state.name()));
+      end else if (highz_moved && fall_mode == 1'b1 && fall_state != TAP_UPDATE_IR) begin
+        fail($sformatf("HighZ changed under Mode at a falling edge in %s", fall_state.name()));
+      end else if (reset_moved && ctrl_reset_n != expected_ctrl_reset_n) begin
+        fail($sformatf(
+             "gated Reset* %b at a falling edge in %s, the preset request gives %b",
+             ctrl_reset_n,
+             fall_state.name(),
+             expected_ctrl_reset_n
+             ));
       end
     end
-    held_seen = {mode, highz, mode_in};
+    held_seen = {mode, mode_in};
+    highz_seen = highz;
     ctrl_reset_n_seen = ctrl_reset_n;
+  end
+
+  // The gated Reset* after every falling edge, also where it does not move.
+  always @(posedge tck) begin
+    if (checking && tck_rst_n == 1'b1 && reset_time < fall_time &&
+        ctrl_reset_n != expected_ctrl_reset_n) begin
+      fail($sformatf(
+           "gated Reset* %b after a falling edge in %s, the preset request gives %b",
+           ctrl_reset_n,
+           fall_state.name(),
+           expected_ctrl_reset_n
+           ));
+    end
   end
 
 endmodule

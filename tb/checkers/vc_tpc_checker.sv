@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
-// Bound checker of vc_tpc: persistence and the four pin-control nets follow the persistence
-// table at the falling edge in Update-IR and in Test-Logic-Reset, hold while persistence is on,
-// never move between edges, and are cleared by TRST*/POR. Prints its event counts at the end.
+// Bound checker of vc_tpc: persistence and the pin-control nets follow the persistence table at
+// the falling edge in Update-IR and in Test-Logic-Reset, HighZ moves only under Mode = 0 or at a
+// test Update-IR, the gated Reset* follows the two-stage preset request, nothing moves between
+// edges, and TRST*/POR clear persistence, Mode and ModeIn at once. Prints its event counts.
 module vc_tpc_checker
   import vc_pkg::*;
 #(
@@ -61,8 +62,8 @@ module vc_tpc_checker
   logic checked;
   assign checked = (edges_seen >= 2) && !reset_between_edges && tck_rst_n;
 
-  logic [3:0] held_nets;
-  assign held_nets = {persist, mode, highz, mode_in};
+  logic [2:0] held_nets;
+  assign held_nets = {persist, mode, mode_in};
 
   logic [3:0] pin_nets;
   assign pin_nets = {mode, highz, mode_in, ctrl_reset_n};
@@ -92,9 +93,11 @@ module vc_tpc_checker
   endfunction
 
   // Each net is a flop output with no gate after it: it may move only in the time step of a
-  // falling TCK edge or of TRST*/POR, never between edges.
+  // falling TCK edge or of TRST*/POR, never between edges; HighZ has no reset and does not move
+  // at TRST*/POR (it would fall with Mode).
   realtime fall_time = -1.0;
   realtime reset_time = -1.0;
+  logic    highz_seen;
   always @(negedge tck) fall_time = $realtime;
   always @(negedge tck_rst_n) reset_time = $realtime;
   always @(persist or mode or highz or mode_in or ctrl_reset_n) begin
@@ -104,12 +107,41 @@ module vc_tpc_checker
         violation("persist/mode/highz/mode_in/ctrl_reset_n moved between TCK edges");
       end
     end
+    if (edges_seen >= 2 && highz !== highz_seen && fall_time != $realtime &&
+        (reset_time == $realtime || tck_rst_n !== 1'b1)) begin
+      violation("highz moved at TRST*/POR");
+    end
+    highz_seen = highz;
   end
+
+  // The two-stage ControlR preset request, kept here from the TAP state and persistence: the
+  // gated Reset* after each falling edge is the inverse of the request two edges earlier; TRST*
+  // and POR set the first stage, clear the second and release the gated Reset* at once.
+  logic shadow_req = 1'b0;
+  logic shadow_due = 1'b0;
+  logic expected_ctrl_reset_n = 1'b1;
+  bit   shadow_known = 1'b0;
+  always @(negedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      shadow_req = 1'b1;
+      shadow_due = 1'b0;
+      expected_ctrl_reset_n = 1'b1;
+      shadow_known = 1'b1;
+    end else begin
+      expected_ctrl_reset_n = !shadow_due;
+      shadow_due = shadow_req;
+      shadow_req = (state == TAP_TEST_LOGIC_RESET) && !persist;
+    end
+  end
+
+  function automatic bit ir_exit_or_pause(input tap_state_e value);
+    return value == TAP_EXIT1_IR || value == TAP_PAUSE_IR || value == TAP_EXIT2_IR;
+  endfunction
 
   a_reset_values :
   assert property (@(tck) (!tck_rst_n || reset_between_edges) |-> ({
-      persist, mode, highz, mode_in, ctrl_reset_n} == 5'b00000))
-  else violation("pin-control flops not cleared by TRST*/POR");
+      persist, mode, mode_in, ctrl_reset_n} == 4'b0001))
+  else violation("persist/mode/mode_in not cleared or gated Reset* not released by TRST*/POR");
 
   a_change_only_update_ir_or_tlr :
   assert property (@(tck) (checked && $changed(
@@ -121,7 +153,46 @@ module vc_tpc_checker
   ) == TAP_UPDATE_IR || $past(
       state
   ) == TAP_TEST_LOGIC_RESET)))
-  else violation("persist/mode/highz/mode_in changed outside Update-IR or TLR falling edge");
+  else violation("persist/mode/mode_in changed outside Update-IR or TLR falling edge");
+
+  // HighZ under Mode = 0, outside Update-IR: preloaded with the HIGHZ class of the IR decode in
+  // Exit1-IR, Pause-IR and Exit2-IR, cleared elsewhere.
+  a_highz_masked :
+  assert property (@(tck) (checked && $past(
+      tck
+  ) && !$past(
+      mode
+  ) && $past(
+      state
+  ) != TAP_UPDATE_IR) |-> (highz == (ir_exit_or_pause(
+      $past(state)
+  ) && $past(
+      next.pin_class
+  ) == PIN_HIGHZ)))
+  else violation("highz under mode = 0 is not the preload or 0");
+
+  // HighZ under Mode = 1 moves only at Update-IR.
+  a_highz_held_under_mode :
+  assert property (@(tck) (checked && $past(
+      tck
+  ) && $past(
+      mode
+  ) && $past(
+      state
+  ) != TAP_UPDATE_IR) |-> $stable(
+      highz
+  ))
+  else violation("highz moved under mode = 1 outside Update-IR");
+
+  a_highz_only_falling :
+  assert property (@(tck) (checked && !$past(tck)) |-> $stable(highz))
+  else violation("highz changed at a rising edge");
+
+  a_gated_reset_pipeline :
+  assert property (@(tck) (checked && shadow_known && $past(
+      tck
+  )) |-> (ctrl_reset_n == expected_ctrl_reset_n))
+  else violation("gated Reset* does not follow the preset request two falling edges earlier");
 
   // The hold rule: with persistence on, the four nets move only at Update-IR of a test-mode
   // instruction (BSR or HIGHZ class); a system-class instruction and Test-Logic-Reset keep them.
@@ -138,16 +209,6 @@ module vc_tpc_checker
       next.pin_class
   ) != PIN_SYSTEM))
   else violation("a pin-control net moved with persistence on other than at a test Update-IR");
-
-  a_gated_reset_each_fall :
-  assert property (@(tck) (checked && $past(
-      tck
-  )) |-> (ctrl_reset_n == !($past(
-      state
-  ) == TAP_TEST_LOGIC_RESET && !$past(
-      persist
-  ))))
-  else violation("gated Reset* is not loaded with not(TLR and persist = 0)");
 
   a_gated_reset_only_fall :
   assert property (@(tck) (checked && !$past(tck)) |-> $stable(ctrl_reset_n))
@@ -174,7 +235,7 @@ module vc_tpc_checker
       state
   ) == TAP_TEST_LOGIC_RESET && !$past(
       persist
-  )) |-> ({mode, highz, mode_in} == 3'b000 && !persist))
+  )) |-> ({mode, mode_in} == 2'b00 && !persist))
   else violation("Test-Logic-Reset with persistence off did not return pins to system logic");
 
   a_persist_set_by_hold :
@@ -218,10 +279,14 @@ module vc_tpc_checker
       state
   ) == TAP_UPDATE_IR && $past(
       next.pin_class
-  ) == PIN_BSR) |-> ({mode, highz, mode_in} == {1'b1, 1'b0, $past(
+  ) == PIN_BSR) |-> ({mode, mode_in} == {1'b1, $past(
       iso
-  )}))
-  else violation("BSR-driven instruction did not set mode=1 highz=0 mode_in=iso");
+  )} && highz == ($past(
+      mode
+  ) ? 1'b0 : $past(
+      highz
+  ))))
+  else violation("BSR-driven instruction: not mode=1 mode_in=iso, highz 0 or kept (preloaded)");
 
   a_update_ir_highz_class :
   assert property (@(tck) (checked && $past(
@@ -230,10 +295,14 @@ module vc_tpc_checker
       state
   ) == TAP_UPDATE_IR && $past(
       next.pin_class
-  ) == PIN_HIGHZ) |-> ({mode, highz, mode_in} == {1'b1, 1'b1, $past(
+  ) == PIN_HIGHZ) |-> ({mode, mode_in} == {1'b1, $past(
       iso
-  )}))
-  else violation("HIGHZ-class instruction did not set mode=1 highz=1 mode_in=iso");
+  )} && highz == ($past(
+      mode
+  ) ? 1'b1 : $past(
+      highz
+  ))))
+  else violation("HIGHZ-class instruction: not mode=1 mode_in=iso, highz 1 or kept (preloaded)");
 
   a_update_ir_system_class :
   assert property (@(tck) (checked && $past(
@@ -242,9 +311,11 @@ module vc_tpc_checker
       state
   ) == TAP_UPDATE_IR && $past(
       next.pin_class
-  ) == PIN_SYSTEM) |-> (persist ? $stable(
-      {mode, highz, mode_in}
-  ) : ({mode, highz, mode_in} == 3'b000)))
+  ) == PIN_SYSTEM) |-> ($stable(
+      highz
+  ) && (persist ? $stable(
+      {mode, mode_in}
+  ) : ({mode, mode_in} == 2'b00))))
   else violation("system-class instruction neither held (persist) nor released the pins");
 
 endmodule

@@ -1,8 +1,9 @@
 `timescale 1ns / 1ps
 // Gate-level top test of vestige_clamp through its flat ports: from an unknown state through POR
-// and TRST*, every output known after reset, then IDCODE, BYPASS, SAMPLE/PRELOAD, CLAMP_HOLD
-// across Test-Logic-Reset, an INIT_SETUP program, INIT_RUN, CLAMP_RELEASE, IC_RESET and TRST*.
-// Plain tasks and no package, so that Icarus runs it on the synthesized netlist with cell models.
+// (alone, or with TRST*), every output and the first IR and DR captures known after reset, then
+// IDCODE, BYPASS, SAMPLE/PRELOAD, CLAMP_HOLD across Test-Logic-Reset, an INIT_SETUP program,
+// INIT_RUN, CLAMP_RELEASE, IC_RESET and TRST*. Plain tasks and no package, so that Icarus runs
+// it on the synthesized netlist with cell models.
 module tb_gate;
 
   // ---------------------------------------------------------------------------------------------
@@ -92,6 +93,13 @@ module tb_gate;
   localparam int unsigned SYS_HALF_NS = 10;
   localparam int unsigned SYS_PHASE_NS = 5;
   localparam int unsigned RESET_LOW_NS = 200;
+  // The POR reset synchronizer releases sys_rst_n at its second sys_clk edge; the sys_clk outputs
+  // show their reset values from then on. With TCK stopped after POR they must keep them.
+  localparam int unsigned SYS_RESET_EDGES = 2;
+  localparam int unsigned TCK_STOPPED_SYS_EDGES = 16;
+  localparam int unsigned SYS_SETTLE_EDGES = 12;
+  // ENGINE_STATUS bit of rst_busy (an IC_RESET request crossing or a pulse running).
+  localparam int unsigned STATUS_RST_BUSY = 39;
   localparam int unsigned SYS_CYCLE_LIMIT = 20000;
 
   // ---------------------------------------------------------------------------------------------
@@ -411,8 +419,9 @@ module tb_gate;
 
   task automatic check_sys_outputs(input string where, input logic persist, input logic test_mode,
                                    input logic [63:0] fields);
-    // Two synchronizer edges and one more for the bus handshake, with margin.
-    repeat (8) @(posedge sys_clk);
+    // The field crossing's worst case in zero-delay simulation, 12 sys_clk edges once its rising
+    // TCK edges have run (every call follows TCK activity); the level synchronizers need two.
+    repeat (SYS_SETTLE_EDGES) @(posedge sys_clk);
     #1;
     check_value({where, ": ic_reset_n"}, MAX_SCAN'(ic_reset_n), MAX_SCAN'(1'b1));
     check_value({where, ": sys_persist"}, MAX_SCAN'(sys_persist), MAX_SCAN'(persist));
@@ -455,6 +464,77 @@ module tb_gate;
     int unsigned unknown_bits;
     unknown_bits = unknown_output_bits();
     if (unknown_bits != 0) fail($sformatf("%s: %0d output bits unknown", where, unknown_bits));
+  endtask
+
+  // The sys_clk outputs' reset values (block specification, ports of the top).
+  task automatic check_sys_reset_values(input string where);
+    check_value({where, ": ic_reset_n"}, MAX_SCAN'(ic_reset_n), MAX_SCAN'(1'b1));
+    check_value({where, ": sys_persist"}, MAX_SCAN'(sys_persist), MAX_SCAN'(1'b0));
+    check_value({where, ": sys_test_mode"}, MAX_SCAN'(sys_test_mode), MAX_SCAN'(1'b0));
+    check_value({where, ": sys_fields"}, MAX_SCAN'(sys_fields), MAX_SCAN'(FIELD_RESET));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Power-on reset alone from an unknown state (TRST* stays high), TCK stopped low: the sys_clk
+  // outputs take their reset values within the reset synchronizer's edges, in POR and after it,
+  // and keep them while TCK stays stopped. The first Capture-IR after POR shows the reset status
+  // bits, and the first INIT_DATA capture an idle engine with rst_busy clear: the request and
+  // acknowledge crossings are in their reset state from POR on, not only once TCK has run.
+  // ---------------------------------------------------------------------------------------------
+  task automatic por_from_unknown();
+    logic [MAX_SCAN-1:0] captured;
+    tck = 1'b0;
+    tms = 1'b1;
+    tdi = 1'b0;
+    trst_n = 1'b1;
+    por_n = 1'b1;
+    ext_tdo = 1'b0;
+    pad_in = PAD_IN_VALUE;
+    core_out = CORE_OUT_VALUE;
+    core_oe = CORE_OE_VALUE;
+    tap_checks_on = 1'b0;
+    #2;
+    $display("INFO tb_gate.%s: %0d output bits unknown before POR", test_name,
+             unknown_output_bits());
+    por_n = 1'b0;
+    tap_state = TLR;
+    #1;
+    check_value("tdo in POR", MAX_SCAN'(tdo), MAX_SCAN'(1'b0));
+    check_value("tdo_oe in POR", MAX_SCAN'(tdo_oe), MAX_SCAN'(1'b0));
+    check_system_pins("in POR, no clock edge yet");
+    check_tap_outputs();
+    repeat (SYS_RESET_EDGES) @(posedge sys_clk);
+    #1;
+    check_sys_reset_values("in POR after two sys_clk edges");
+    #(RESET_LOW_NS);
+    check_all_known("in POR");
+    check_sys_reset_values("in POR");
+    check_system_pins("in POR");
+    por_n = 1'b1;
+    for (int unsigned sys_edge = 1; sys_edge <= TCK_STOPPED_SYS_EDGES; sys_edge++) begin
+      @(posedge sys_clk);
+      #1;
+      check_sys_reset_values($sformatf("TCK stopped, sys_clk edge %0d after POR", sys_edge));
+      check_all_known($sformatf("TCK stopped, sys_clk edge %0d after POR", sys_edge));
+    end
+    check_system_pins("TCK stopped after POR");
+    check_tap_outputs();
+    tap_checks_on = 1'b1;
+    // TCK starts: the shortest way to the first Capture-IR (persistence, engine busy and engine
+    // error all clear), then the INIT_DATA capture with the engine status.
+    step(1'b0);
+    load_ir(OP_INIT_SETUP, IR_CAPTURE_IDLE);
+    shift_dr('0, INIT_DATA_LEN, captured);
+    if (captured[FIELDS_LSB+64+STATUS_RST_BUSY] !== 1'b0) begin
+      fail($sformatf(
+           "rst_busy is %b in the first status capture after POR",
+           captured[FIELDS_LSB+64+STATUS_RST_BUSY]
+           ));
+    end
+    check_value(
+        "first INIT_DATA capture after POR", captured, init_data_vector(
+        1'b0, 1'b0, 7'd0, 16'h0, 6'd0, FIELD_RESET, status_vector(ENGINE_IDLE, 6'd0, 8'd0, 20'd0)));
+    check_sys_reset_values("after the first scans");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -669,9 +749,10 @@ module tb_gate;
     reset_low = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_sequence";
     known_test = 0;
-    reset_from_unknown();
+    if (test_name == "reset_from_x") por_from_unknown();
+    else reset_from_unknown();
     if (test_name == "reset_from_x") begin
-      // TCK starts: Test-Logic-Reset, then Run-Test/Idle, outputs still known and on system.
+      // TCK runs on: Test-Logic-Reset, then Run-Test/Idle, outputs still known and on system.
       known_test = 1;
       reset_tms();
       step(1'b0);

@@ -139,7 +139,7 @@ module tb_pins_bench
     compares++;
     compare_bit(pin_bus.persist, model.persist, "persist", where);
     compare_bit(pin_bus.mode, model.mode, "mode", where);
-    compare_bit(pin_bus.highz, model.highz, "highz", where);
+    if (model.highz_known) compare_bit(pin_bus.highz, model.highz, "highz", where);
     compare_bit(pin_bus.mode_in, model.mode_in, "mode_in", where);
     compare_bit(pin_bus.ctrl_reset_n, model.ctrl_reset_n, "ctrl_reset_n", where);
     compare_vector(pad_out, model.pad_out(model_pins_t'(core_out)), model.pad_out_known(),
@@ -213,19 +213,21 @@ module tb_pins_bench
     end
   end
 
-  // Asynchronous TRST*/POR with TCK stopped low.
+  // Asynchronous TRST*/POR with TCK stopped low: persistence, Mode and ModeIn clear at once, the
+  // gated Reset* is released (the preset follows at the second falling edge), HighZ is kept.
   task automatic async_reset();
+    logic highz_before;
     tck_rst_n = 1'b1;
     #(QUARTER);
+    highz_before = pin_bus.highz;
     tck_rst_n = 1'b0;
     model.async_reset();
     model_known = 1'b1;
     #(QUARTER);
     compare_all("in TRST*");
-    check(
-        {pin_bus.persist, pin_bus.mode, pin_bus.highz, pin_bus.mode_in, pin_bus.ctrl_reset_n}
-          === 5'b00000,
-        "TRST* did not clear persist, mode, highz, mode_in and ctrl_reset_n");
+    check({pin_bus.persist, pin_bus.mode, pin_bus.mode_in, pin_bus.ctrl_reset_n} === 4'b0001,
+          "TRST* did not clear persist, mode and mode_in and release ctrl_reset_n");
+    check(pin_bus.highz === highz_before, "TRST* moved highz together with mode");
     tck_rst_n = 1'b1;
     #(QUARTER);
     compare_all("after TRST*");
@@ -461,6 +463,7 @@ module tb_pins_bench
     check(compares > 0, "no comparison with the model was made");
     check(u_tpc.u_vc_tpc_checker.edges_checked > 0, "vc_tpc_checker checked no TCK edge");
     check(u_bsr.u_vc_bsr_checker.edges_checked > 0, "vc_bsr_checker checked no TCK edge");
+    check(vc_pad_fn_count_pkg::input_events > 0, "vc_pad_fn_checker saw no input change");
     $display("%s.%s: %0d TCK cycles, %0d model comparisons", TB_NAME, test_name, tck_cycles,
              compares);
     $display("PASS %s.%s", TB_NAME, test_name);
@@ -487,9 +490,19 @@ module tb_pins_bench
       async_reset();
       check(pad_out === core_out && pad_oe === group_pads(core_oe) && core_in === pad_in,
             "pins not back on system logic after TRST* with the hold on");
+      // The preset request pipeline: HighZ clears at the first falling edge, the preset lands
+      // at the second, and is released two edges after the TAP leaves Test-Logic-Reset.
       tick(1'b1, 1'b0);
-      check(pin_bus.ctrl_reset_n === 1'b0, "gated Reset* released in Test-Logic-Reset");
+      check(pin_bus.highz === 1'b0 && pin_bus.ctrl_reset_n === 1'b1,
+            "first falling edge after TRST*: highz not cleared or the preset with it");
+      tick(1'b1, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b0, "preset did not land at the second falling edge");
       tick(1'b0, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b0, "gated Reset* released one edge after leaving TLR");
+      tick(1'b0, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b0, "gated Reset* released before the request ended");
+      tick(1'b0, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b1, "gated Reset* not released after the request ended");
     end
     end_test();
   endtask
@@ -607,12 +620,22 @@ module tb_pins_bench
             "pins left test control before Test-Logic-Reset");
       tick(1'b1, 1'b0);  // the model checks that the rising edge into it moves nothing
       check(tap_bus.state == TAP_TEST_LOGIC_RESET, "Test-Logic-Reset not reached");
-      check(ctrl_nets() === 3'b000 && pin_bus.ctrl_reset_n === 1'b0,
-            "first falling edge in Test-Logic-Reset did not release the pins and assert Reset*");
+      // Mode (and ModeIn) first, HighZ at the next edge, the preset at the one after.
+      check(
+          pin_bus.mode === 1'b0 && pin_bus.mode_in === 1'b0 && pin_bus.highz === round[0] &&
+              pin_bus.ctrl_reset_n === 1'b1,
+          "first falling edge in Test-Logic-Reset: not Mode alone that fell");
       tick(1'b1, 1'b0);
+      check(ctrl_nets() === 3'b000 && pin_bus.ctrl_reset_n === 1'b1,
+            "second falling edge in Test-Logic-Reset: HighZ not cleared alone");
+      tick(1'b0, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b0,
+            "the preset did not land at the second falling edge after the first request");
+      tick(1'b0, 1'b0);
+      check(pin_bus.ctrl_reset_n === 1'b0, "the preset released while still requested");
       tick(1'b0, 1'b0);
       check(pin_bus.ctrl_reset_n === 1'b1,
-            "gated Reset* did not rise at the first falling edge after Test-Logic-Reset");
+            "gated Reset* not released two edges after the last request");
       load_instr(decode_of(INSTR_EXTEST));
       check(pad_oe === {NUM_PINS{CTRL_PRESET}}, $sformatf(
             "ControlR not preset by the gated Reset*: pad_oe %b", pad_oe));
@@ -879,7 +902,10 @@ module tb_pins_bench
       if (roll >= 990) iso = !iso;
       // The engine presents a DRIVE only from a Run-Test/Idle rising edge; the specification does
       // not say what a DRIVE at the same falling edge as an Update-DR would do.
-      if (roll >= 900 && roll < 975 && tap_bus.state == TAP_RUN_TEST_IDLE) begin
+      // Nor while a ControlR preset is requested or applied: the engine can only drive under
+      // INIT_RUN, loaded at least six edges after Test-Logic-Reset, when the preset is over.
+      if (roll >= 900 && roll < 975 && tap_bus.state == TAP_RUN_TEST_IDLE &&
+          model.ctrl_reset_n === 1'b1 && !model.preset_req && !model.preset_due) begin
         request_drive($urandom_range(0, NUM_GROUPS - 1), 1'($urandom), 8'($urandom));
         drive_count++;
       end

@@ -1,8 +1,8 @@
 `timescale 1ns / 1ps
 // Pin model of the pin-control benches, written from the block specification (persistence and
-// pin control, boundary register): persistence, the four pin-control flops, the boundary-register
-// shift and update stages and the pad multiplexers, at TCK-edge level. Verilator is two-state,
-// so every value that no reset defines carries a known bit instead of an X.
+// pin control, boundary register): persistence, the pin-control flops, the two-stage ControlR
+// preset request, the boundary-register shift and update stages and the pad-side cells, at
+// TCK-edge level. Verilator is two-state, so every value that no reset defines has a known flag.
 package tb_pins_model_pkg;
   import vc_pkg::*;
 
@@ -19,12 +19,16 @@ package tb_pins_model_pkg;
     int unsigned   chain_len;
     logic          ctrl_preset;
 
-    // Control state: meaningful once reset_seen is set (every such flop is reset by TRST*/POR).
+    // Control state: meaningful once reset_seen is set (every such flop but HighZ is reset by
+    // TRST*/POR). HighZ has no reset: unknown after power-up until its first falling edge.
     bit            reset_seen;
     logic          persist;
     logic          mode;
     logic          highz;
+    bit            highz_known;
     logic          mode_in;
+    logic          preset_req;
+    logic          preset_due;
     logic          ctrl_reset_n;
 
     // Datapath without reset: each bit with its known flag.
@@ -50,7 +54,8 @@ package tb_pins_model_pkg;
       chain_len = 2 * pins + groups;
       ctrl_preset = preset;
       reset_seen = 1'b0;
-      {persist, mode, highz, mode_in, ctrl_reset_n} = '0;
+      {persist, mode, highz, mode_in, preset_req, preset_due, ctrl_reset_n} = '0;
+      highz_known = 1'b0;
       chain = '0;
       chain_known = '0;
       out_upd = '0;
@@ -93,15 +98,17 @@ package tb_pins_model_pkg;
       end
     endfunction
 
-    // TRST* or POR: persistence and pin control cleared, the gated Reset* low, ControlR preset.
+    // TRST* or POR: persistence, Mode and ModeIn cleared at once; HighZ kept (cleared, masked,
+    // at the next falling edge); the preset request's first stage set and second cleared, the
+    // gated Reset* released, so that the preset lands at the second falling edge.
     function void async_reset();
       reset_seen = 1'b1;
       persist = 1'b0;
       mode = 1'b0;
-      highz = 1'b0;
       mode_in = 1'b0;
-      ctrl_reset_n = 1'b0;
-      preset_ctrl();
+      preset_req = 1'b1;
+      preset_due = 1'b0;
+      ctrl_reset_n = 1'b1;
       clear_fall_record();
     endfunction
 
@@ -131,30 +138,47 @@ package tb_pins_model_pkg;
       end
     endfunction
 
-    // Falling edge: the persistence table at Update-IR, the Test-Logic-Reset release, the gated
-    // Reset*, the update stage at a BSR Update-DR and an engine DRIVE.
+    // Falling edge: the persistence table at Update-IR, HighZ under Mode = 0 (preloaded in
+    // Exit1-IR, Pause-IR and Exit2-IR, cleared elsewhere), the Test-Logic-Reset release, the
+    // preset request pipeline, the update stage at a BSR Update-DR and an engine DRIVE.
     function void fall(input tap_state_e state, input dr_sel_e dr_sel, input instr_e next_instr,
                        input pin_class_e next_class, input logic iso, input logic drive_valid,
                        input int unsigned drive_group, input logic drive_enable,
                        input logic [7:0] drive_data);
       logic new_persist;
-      logic new_ctrl_reset_n;
+      logic mode_before;
+      logic reset_n_before;
       clear_fall_record();
       if (!reset_seen) return;
+      mode_before = mode;
+      reset_n_before = ctrl_reset_n;
       new_persist = persist;
       if (state == TAP_UPDATE_IR) begin
         last_fall_update_ir = 1'b1;
         if (next_instr == INSTR_CLAMP_HOLD) new_persist = 1'b1;
         if (next_instr == INSTR_CLAMP_RELEASE) new_persist = 1'b0;
         case (next_class)
-          PIN_BSR:   {mode, highz, mode_in} = {1'b1, 1'b0, iso};
-          PIN_HIGHZ: {mode, highz, mode_in} = {1'b1, 1'b1, iso};
-          default:   if (!new_persist) {mode, highz, mode_in} = 3'b000;
+          PIN_BSR: begin
+            {mode, mode_in} = {1'b1, iso};
+            if (mode_before) {highz, highz_known} = 2'b01;
+          end
+          PIN_HIGHZ: begin
+            {mode, mode_in} = {1'b1, iso};
+            if (mode_before) {highz, highz_known} = 2'b11;
+          end
+          default: if (!new_persist) {mode, mode_in} = 2'b00;
         endcase
-      end else if (state == TAP_TEST_LOGIC_RESET && !persist) begin
-        {mode, highz, mode_in} = 3'b000;
+      end else if (!mode_before) begin
+        if (state == TAP_EXIT1_IR || state == TAP_PAUSE_IR || state == TAP_EXIT2_IR)
+          highz = (next_class == PIN_HIGHZ);
+        else highz = 1'b0;
+        highz_known = 1'b1;
       end
-      new_ctrl_reset_n = !(state == TAP_TEST_LOGIC_RESET && !persist);
+      if (state == TAP_TEST_LOGIC_RESET && !persist) {mode, mode_in} = 2'b00;
+      // The preset request pipeline: the gated Reset* falls two edges after a request.
+      ctrl_reset_n = !preset_due;
+      preset_due   = preset_req;
+      preset_req   = (state == TAP_TEST_LOGIC_RESET) && !persist;
       if (state == TAP_UPDATE_DR && dr_sel == DR_BSR) begin
         last_fall_bsr_update = 1'b1;
         for (int unsigned pin = 0; pin < num_pins; pin++) begin
@@ -183,10 +207,10 @@ package tb_pins_model_pkg;
           ctrl_known[drive_group] = 1'b1;
         end
       end
-      // The preset is asynchronous and wins while the gated Reset* is low.
-      if (!new_ctrl_reset_n) preset_ctrl();
+      // The preset is asynchronous and wins while the gated Reset* is low, before the edge (a
+      // load at the releasing edge is held off) or after it.
+      if (!reset_n_before || !ctrl_reset_n) preset_ctrl();
       persist = new_persist;
-      ctrl_reset_n = new_ctrl_reset_n;
     endfunction
 
     function logic tdo();
@@ -211,17 +235,20 @@ package tb_pins_model_pkg;
       return result;
     endfunction
 
+    // pad_oe = MUX(mode, core_oe, ctrl_upd AND NOT highz): HighZ acts only under Mode.
     function model_pins_t pad_oe(input model_groups_t core_oe);
       model_pins_t result = '0;
       for (int unsigned pin = 0; pin < num_pins; pin++)
-      result[pin] = highz ? 1'b0 : mode ? ctrl_upd[group_of(pin)] : core_oe[group_of(pin)];
+      result[pin] = mode ? (ctrl_upd[group_of(pin)] && !highz) : core_oe[group_of(pin)];
       return result;
     endfunction
 
     function model_pins_t pad_oe_known();
       model_pins_t result = '0;
-      for (int unsigned pin = 0; pin < num_pins; pin++)
-      result[pin] = reset_seen && (highz || !mode || ctrl_known[group_of(pin)]);
+      for (int unsigned pin = 0; pin < num_pins; pin++) begin
+        result[pin] = reset_seen &&
+            (!mode || (highz_known && (highz || ctrl_known[group_of(pin)])));
+      end
       return result;
     endfunction
 

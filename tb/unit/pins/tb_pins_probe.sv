@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Probe of the two pin checkers themselves: each is instantiated in its counting mode next to a
+// Probe of the pin checkers themselves: each is instantiated in its counting mode next to a
 // bench-side stand-in that follows the persistence table and the pin-change rule, and every
 // assertion kind must stay quiet on the legal run and catch a deliberately broken one.
 module tb_pins_probe;
@@ -12,29 +12,35 @@ module tb_pins_probe;
   localparam int unsigned WATCHDOG = 5000;
 
   // Stand-in TAP and persistence controller outputs, with fault switches of this bench only.
-  logic                             tck = 1'b0;
-  logic                             tck_rst_n = 1'b1;
-  tap_state_e                       state = TAP_TEST_LOGIC_RESET;
-  decoded_instr_t                   next;
-  logic                             iso = 1'b0;
-  logic                             persist;
-  logic                             mode;
-  logic                             highz;
-  logic                             mode_in;
-  logic                             ctrl_reset_n;
-  logic                             drive_valid = 1'b0;
-  logic           [GROUP_IDX_W-1:0] drive_group = '0;
-  dr_sel_e                          dr_sel = DR_BYPASS;
-  logic           [   NUM_PINS-1:0] pad_out = '0;
-  logic           [   NUM_PINS-1:0] pad_oe = '0;
-  logic           [   NUM_PINS-1:0] core_in = '0;
-  string                            test_name = "none";
-  int unsigned                      cycles = 0;
+  logic                                        tck = 1'b0;
+  logic                                        tck_rst_n = 1'b1;
+  tap_state_e                                  state = TAP_TEST_LOGIC_RESET;
+  decoded_instr_t                              next;
+  logic                                        iso = 1'b0;
+  logic                                        persist;
+  logic                                        mode;
+  logic                                        highz;
+  logic                                        mode_in;
+  logic                                        ctrl_reset_n;
+  logic                                        drive_valid = 1'b0;
+  logic           [           GROUP_IDX_W-1:0] drive_group = '0;
+  dr_sel_e                                     dr_sel = DR_BYPASS;
+  logic           [              NUM_PINS-1:0] pad_out = '0;
+  logic           [              NUM_PINS-1:0] pad_oe = '0;
+  logic           [              NUM_PINS-1:0] core_in = '0;
+  logic           [              NUM_PINS-1:0] pad_in = '0;
+  logic           [              NUM_PINS-1:0] core_out = '0;
+  logic           [NUM_PINS/PINS_PER_CTRL-1:0] core_oe = '0;
+  string                                       test_name = "none";
+  int unsigned                                 cycles = 0;
 
-  bit                               fault_hold_lost_in_tlr = 1'b0;
-  bit                               fault_persist_by_bypass = 1'b0;
-  bit                               fault_reset_not_gated = 1'b0;
-  bit                               fault_system_keeps_mode = 1'b0;
+  bit                                          fault_hold_lost_in_tlr = 1'b0;
+  bit                                          fault_persist_by_bypass = 1'b0;
+  bit                                          fault_reset_not_gated = 1'b0;
+  bit                                          fault_system_keeps_mode = 1'b0;
+  bit                                          fault_highz_with_mode = 1'b0;
+  logic                                        preset_req;
+  logic                                        preset_due;
 
   vc_tpc_checker #(
       .PROBE(1'b1)
@@ -67,7 +73,27 @@ module tb_pins_probe;
       .drive_group (drive_group),
       .pad_out     (pad_out),
       .pad_oe      (pad_oe),
-      .core_in     (core_in)
+      .core_in     (core_in),
+      .pad_in      (pad_in),
+      .core_out    (core_out),
+      .core_oe     (core_oe)
+  );
+
+  // The sequencing-rule checker on stand-in ControlR function inputs, driven by the test alone.
+  logic       fn_mode = 1'b0;
+  logic       fn_highz = 1'b0;
+  logic       fn_update = 1'b0;
+  logic       fn_preset_n = 1'b1;
+  logic [3:0] fn_inputs;
+  assign fn_inputs = {fn_mode, fn_highz, fn_update, fn_preset_n};
+  vc_pad_fn_checker #(
+      .INPUTS      (4),
+      .INPUT_NAMES ("mode,highz,update,preset_n"),
+      .PRESET_PAIR (1'b1),
+      .PRESET_VALUE(1'b0),
+      .PROBE       (1'b1)
+  ) u_fn_probe (
+      .fn_inputs(fn_inputs)
   );
 
   function automatic void fail(input string reason);
@@ -84,10 +110,17 @@ module tb_pins_probe;
     return value;
   endfunction
 
-  // The persistence table of the specification, with the fault switches.
+  // The persistence table and the preset request of the specification, with the fault switches.
+  function automatic bit ir_exit_or_pause(input tap_state_e value);
+    return value == TAP_EXIT1_IR || value == TAP_PAUSE_IR || value == TAP_EXIT2_IR;
+  endfunction
+
   always @(negedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      {persist, mode, highz, mode_in, ctrl_reset_n} <= 5'b00000;
+      {persist, mode, mode_in} <= 3'b000;
+      preset_req <= 1'b1;
+      preset_due <= 1'b0;
+      ctrl_reset_n <= 1'b1;
     end else begin
       logic new_persist;
       new_persist = persist;
@@ -96,15 +129,26 @@ module tb_pins_probe;
         if (next.instr == INSTR_CLAMP_RELEASE) new_persist = 1'b0;
         if (fault_persist_by_bypass && next.instr == INSTR_BYPASS) new_persist = 1'b1;
         case (next.pin_class)
-          PIN_BSR:   {mode, highz, mode_in} <= {1'b1, 1'b0, iso};
-          PIN_HIGHZ: {mode, highz, mode_in} <= {1'b1, 1'b1, iso};
-          default:   if (!new_persist && !fault_system_keeps_mode) {mode, highz, mode_in} <= 3'b000;
+          PIN_BSR: begin
+            {mode, mode_in} <= {1'b1, iso};
+            if (mode) highz <= 1'b0;
+          end
+          PIN_HIGHZ: begin
+            {mode, mode_in} <= {1'b1, iso};
+            if (mode) highz <= 1'b1;
+          end
+          default: if (!new_persist && !fault_system_keeps_mode) {mode, mode_in} <= 2'b00;
         endcase
-      end else if (state == TAP_TEST_LOGIC_RESET && (!persist || fault_hold_lost_in_tlr)) begin
-        {mode, highz, mode_in} <= 3'b000;
+      end else if (!mode || fault_highz_with_mode) begin
+        highz <= ir_exit_or_pause(state) && next.pin_class == PIN_HIGHZ;
+      end
+      if (state == TAP_TEST_LOGIC_RESET && (!persist || fault_hold_lost_in_tlr)) begin
+        {mode, mode_in} <= 2'b00;
       end
       persist <= new_persist;
-      ctrl_reset_n <= fault_reset_not_gated || !(state == TAP_TEST_LOGIC_RESET && !persist);
+      preset_req <= state == TAP_TEST_LOGIC_RESET && !persist;
+      preset_due <= preset_req;
+      ctrl_reset_n <= fault_reset_not_gated || !preset_due;
     end
   end
 
@@ -122,6 +166,7 @@ module tb_pins_probe;
 
   task automatic load(input instr_e instr, input pin_class_e pin_class);
     next = decoded(instr, pin_class);
+    step(TAP_EXIT1_IR);
     step(TAP_UPDATE_IR);
     next = decoded(INSTR_IDCODE, PIN_SYSTEM);
     step(TAP_RUN_TEST_IDLE);
@@ -209,7 +254,10 @@ module tb_pins_probe;
     fault_reset_not_gated = 1'b1;
     step(TAP_TEST_LOGIC_RESET);
     step(TAP_TEST_LOGIC_RESET);
+    step(TAP_RUN_TEST_IDLE);
+    step(TAP_RUN_TEST_IDLE);
     fault_reset_not_gated = 1'b0;
+    step(TAP_RUN_TEST_IDLE);
     step(TAP_RUN_TEST_IDLE);
     expect_count("gated Reset* not asserted", tpc_before, u_bsr_probe.violations, 1'b1, 1'b0);
     reset();
@@ -244,6 +292,69 @@ module tb_pins_probe;
     step(TAP_RUN_TEST_IDLE);
     expect_count("highz pulsed between edges", tpc_before, u_bsr_probe.violations, 1'b1, 1'b0);
     reset();
+    // HighZ cleared under Mode outside Update-IR.
+    load(INSTR_HIGHZ, PIN_HIGHZ);
+    tpc_before = u_tpc_probe.violations;
+    fault_highz_with_mode = 1'b1;
+    step(TAP_RUN_TEST_IDLE);
+    fault_highz_with_mode = 1'b0;
+    step(TAP_RUN_TEST_IDLE);
+    expect_count("highz moved under mode", tpc_before, u_bsr_probe.violations, 1'b1, 1'b0);
+    reset();
+  endtask
+
+  // The sequencing-rule checker: one input per time step is quiet, the preset landing on its
+  // flop is one event, its release alone is none; every pair in one step is caught once.
+  task automatic fn_step(input logic [3:0] new_inputs);
+    #(QUARTER);
+    {fn_mode, fn_highz, fn_update, fn_preset_n} = new_inputs;
+    #0;
+    #(QUARTER);
+  endtask
+
+  task automatic expect_fn(input string what, input longint unsigned count_before,
+                           input longint unsigned wanted);
+    if (u_fn_probe.violations - count_before != wanted)
+      fail($sformatf(
+           "%s: vc_pad_fn_checker caught %0d, wanted %0d",
+           what,
+           u_fn_probe.violations - count_before,
+           wanted
+           ));
+    $display("%s.%s: %s: vc_pad_fn_checker %0d violations, as expected", TB_NAME, test_name, what,
+             wanted);
+  endtask
+
+  task automatic t_fn_rules();
+    longint unsigned count_before;
+    // The other checkers see a few legal TCK edges meanwhile.
+    reset();
+    // Legal: the TLR sequence of the specification (Mode, HighZ, then the preset), TRST* with
+    // the preset released as Mode falls, then one input per step in any order.
+    fn_step(4'b1111);
+    count_before = u_fn_probe.violations;
+    fn_step(4'b0111);
+    fn_step(4'b0011);
+    fn_step(4'b0000);
+    fn_step(4'b1000);
+    fn_step(4'b0001);
+    fn_step(4'b0011);
+    fn_step(4'b0111);
+    fn_step(4'b1111);
+    fn_step(4'b1101);
+    fn_step(4'b1100);
+    fn_step(4'b1101);
+    expect_fn("legal sequence", count_before, 0);
+    count_before = u_fn_probe.violations;
+    fn_step(4'b0001);  // mode and highz
+    fn_step(4'b1011);  // mode and update
+    fn_step(4'b1101);  // highz and update
+    fn_step(4'b0100);  // mode and the preset asserted (update already at the preset value)
+    fn_step(4'b0101);  // the release alone: no event
+    fn_step(4'b0111);
+    fn_step(4'b0100);  // the preset landing on its flop: one event
+    fn_step(4'b0111);  // the release together with an update load
+    expect_fn("two inputs in one step", count_before, 5);
   endtask
 
   task automatic t_bsr_rules();
@@ -341,6 +452,7 @@ module tb_pins_probe;
     case (test_name)
       "tpc_rules": t_tpc_rules();
       "bsr_rules": t_bsr_rules();
+      "fn_rules": t_fn_rules();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("PASS %s.%s", TB_NAME, test_name);

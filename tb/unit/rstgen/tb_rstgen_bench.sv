@@ -321,7 +321,6 @@ module tb_rstgen_bench
   longint unsigned ignore_until_edge = 0;
   int unsigned     low_streak = 0;
   int unsigned     high_streak = 0;
-  longint unsigned por_rise = 0;
   bit              model_on = 1'b0;
 
   int unsigned     request_count = 0;
@@ -577,7 +576,6 @@ module tb_rstgen_bench
             tck_rises >= slots[slot].first_rise + BUSY_FIRST_RISE)
         must_busy = 1'b1;
       must_idle = all_served() && high_streak > BUSY_SETTLE_RISES &&
-          tck_rises > por_rise + BUSY_SETTLE_RISES &&
           (slot_count == first_active || (slots[slot_count-1].ack_hi_done &&
            tck_rises > slots[slot_count-1].ack_hi_rise + BUSY_SETTLE_RISES));
       if (must_busy && rst_req.busy !== 1'b1)
@@ -595,7 +593,6 @@ module tb_rstgen_bench
     ignore_until_edge = sys_edges + POR_SETTLE_EDGES;
   end
 
-  always @(posedge por_n) por_rise = tck_rises;
 
   // ---------------------------------------------------------------------------------------------
   // Test steps
@@ -610,18 +607,38 @@ module tb_rstgen_bench
     #3;
     trst_n = 1'b0;
     por_n  = 1'b0;
+    #0.5;
+    check_busy_clear("at power-on POR");
     repeat (4) @(posedge sys_clk);
     #1;
+    check_busy_clear("in power-on POR");
     trst_n = 1'b1;
     por_n  = 1'b1;
     wait_sys_reset_released();
     model_on = 1'b1;
   endtask
 
+  // POR resets the acknowledge and pulse-running synchronizers into TCK to the sys side's reset
+  // values, so busy is 0 from POR on with TCK stopped, before any TCK edge.
+  int unsigned por_busy_checks = 0;
+  function automatic void check_busy_clear(input string where);
+    if (rst_req.busy !== 1'b0)
+      fail($sformatf("rst_busy is %b %s, TCK stopped", rst_req.busy, where));
+    por_busy_checks++;
+  endfunction
+
   task automatic wait_sys_reset_released();
-    while (sys_rst_n !== 1'b1) @(posedge sys_clk);
-    repeat (2) @(posedge sys_clk);
-    #1;
+    while (sys_rst_n !== 1'b1) begin
+      @(posedge sys_clk);
+      #0.5;
+      check_busy_clear("during the sys_clk reset after POR");
+    end
+    repeat (2) begin
+      @(posedge sys_clk);
+      #0.5;
+      check_busy_clear("after POR");
+    end
+    #0.5;
   endtask
 
   // Ticks in Run-Test/Idle until every request is served and busy is low.
@@ -655,7 +672,9 @@ module tb_rstgen_bench
   task automatic por_pulse(input int unsigned low_ns);
     #1;
     por_n = 1'b0;
-    #(low_ns);
+    #0.5;
+    check_busy_clear("at POR");
+    #(real'(low_ns) - 0.5);
     por_n = 1'b1;
     wait_sys_reset_released();
   endtask
@@ -681,8 +700,8 @@ module tb_rstgen_bench
              TB_NAME, test_name, latency_max, LATENCY_LIMIT, latency_samples);
     $write("%s.%s: %0d requests, %0d pulses, %0d merged, %0d extended, %0d aborted, ", TB_NAME,
            test_name, request_count, pulse_count, merged_count, extended_count, aborted_count);
-    $display("%0d busy checks, ratios fast/equal/slow %0d/%0d/%0d", busy_checks, ratio_counts[0],
-             ratio_counts[1], ratio_counts[2]);
+    $display("%0d busy checks (%0d after POR), ratios fast/equal/slow %0d/%0d/%0d", busy_checks,
+             por_busy_checks, ratio_counts[0], ratio_counts[1], ratio_counts[2]);
     if (latency_max > LATENCY_LIMIT)
       fail($sformatf("latency %0d sys_clk edges over %0d", latency_max, LATENCY_LIMIT));
     watchdog_armed = 1'b0;

@@ -1,8 +1,8 @@
 `timescale 1ns / 1ps
 // Reference check of one handshake bus synchronizer from its ports: every destination word is a
-// word the source held at one of its rising edges (never a mix of two), words arrive in source
-// order, the reset value holds while the destination is in reset, and settle() finds the last
-// source word at the destination.
+// word the source held at one of its rising edges or the reset value of a source reset (never a
+// mix of two), words arrive in source order, the reset value holds while the destination is in
+// reset, and settle() finds the last source word at the destination.
 module tb_bus_sync_model #(
     parameter string                   NAME        = "bus",
     parameter int unsigned             WIDTH       = 8,
@@ -10,6 +10,7 @@ module tb_bus_sync_model #(
 ) (
     input logic             src_clk,
     input logic             src_arst_n,
+    input logic             src_data_arst_n,
     input logic [WIDTH-1:0] src_data,
     input logic             dst_clk,
     input logic             dst_rst_n,
@@ -36,9 +37,9 @@ module tb_bus_sync_model #(
     $fatal(1);
   endfunction
 
-  // A source reset appends the reset value as a new entry: a word that arrived just before the
-  // reset is still checked against the words before it, and once the destination has been reset
-  // only this entry and later ones may arrive.
+  // A source reset (POR, or the source-value reset at TRST*) appends the reset value as a new
+  // entry: a word that arrived just before the reset is still checked against the words before
+  // it, and once the destination has shown the reset only this entry and later ones may arrive.
   int unsigned reset_index = 0;
   function automatic void mark_reset();
     if (history_count >= MAX_HISTORY) fail("source history overflow");
@@ -55,6 +56,8 @@ module tb_bus_sync_model #(
     armed = 1'b1;
     mark_reset();
   end
+
+  always @(negedge src_data_arst_n) if (armed && src_arst_n === 1'b1) mark_reset();
 
   always @(posedge src_clk) begin
     if (armed && src_arst_n === 1'b1) begin

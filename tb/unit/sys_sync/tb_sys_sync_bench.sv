@@ -23,6 +23,9 @@ module tb_sys_sync_bench
   localparam int unsigned SETTLE_TCK_RISES = 10;
   // Reset synchronizer: release at the second rising edge after arst_n rises.
   localparam int unsigned RELEASE_EDGES = 2;
+  // sys_fields after TRST*: the source-reset path is low at most three sys_clk edges after TRST*
+  // falls, and the next edge loads the reset value (System-clock crossings).
+  localparam int unsigned TRST_RESET_EDGES = 4;
 
   // ---------------------------------------------------------------------------------------------
   // Clocks: TCK edges on whole nanoseconds, sys_clk edges offset by a fraction below half a
@@ -31,6 +34,8 @@ module tb_sys_sync_bench
   logic            tck = 1'b0;
   logic            sys_clk = 1'b0;
   logic            por_n = 1'b1;
+  logic            trst_n = 1'b1;
+  logic            tck_rst_n;
   int unsigned     tck_half_ns = 20;
   int unsigned     sys_half_ns = 10;
   bit              tck_run = 1'b1;
@@ -74,6 +79,8 @@ module tb_sys_sync_bench
 
   vc_pin_ctrl_if pins ();
 
+  assign tck_rst_n = trst_n & por_n;
+
   vc_reset_sync u_sys_reset_sync (
       .clk   (sys_clk),
       .arst_n(por_n),
@@ -91,6 +98,7 @@ module tb_sys_sync_bench
       .FIELD_RESET(FIELD_RESET)
   ) u_dut (
       .tck          (tck),
+      .tck_rst_n    (tck_rst_n),
       .por_n        (por_n),
       .sys_clk      (sys_clk),
       .sys_rst_n    (sys_rst_n),
@@ -105,12 +113,13 @@ module tb_sys_sync_bench
       .WIDTH      (BACK_W),
       .RESET_VALUE(BACK_RESET)
   ) u_back_sync (
-      .src_clk   (sys_clk),
-      .src_arst_n(por_n),
-      .src_data  (back_src),
-      .dst_clk   (tck),
-      .dst_rst_n (tck_side_rst_n),
-      .dst_data  (back_dst)
+      .src_clk        (sys_clk),
+      .src_arst_n     (por_n),
+      .src_data_arst_n(por_n),
+      .src_data       (back_src),
+      .dst_clk        (tck),
+      .dst_rst_n      (tck_side_rst_n),
+      .dst_data       (back_dst)
   );
 
   vc_sync_2ff #(
@@ -127,12 +136,13 @@ module tb_sys_sync_bench
       .WIDTH      (FIELDS_W),
       .RESET_VALUE(FIELD_RESET)
   ) u_fields_model (
-      .src_clk   (tck),
-      .src_arst_n(por_n),
-      .src_data  (fields),
-      .dst_clk   (sys_clk),
-      .dst_rst_n (sys_rst_n),
-      .dst_data  (sys_fields)
+      .src_clk        (tck),
+      .src_arst_n     (por_n),
+      .src_data_arst_n(tck_rst_n),
+      .src_data       (fields),
+      .dst_clk        (sys_clk),
+      .dst_rst_n      (sys_rst_n),
+      .dst_data       (sys_fields)
   );
 
   tb_bus_sync_model #(
@@ -140,12 +150,13 @@ module tb_sys_sync_bench
       .WIDTH      (BACK_W),
       .RESET_VALUE(BACK_RESET)
   ) u_back_model (
-      .src_clk   (sys_clk),
-      .src_arst_n(por_n),
-      .src_data  (back_src),
-      .dst_clk   (tck),
-      .dst_rst_n (tck_side_rst_n),
-      .dst_data  (back_dst)
+      .src_clk        (sys_clk),
+      .src_arst_n     (por_n),
+      .src_data_arst_n(por_n),
+      .src_data       (back_src),
+      .dst_clk        (tck),
+      .dst_rst_n      (tck_side_rst_n),
+      .dst_data       (back_dst)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -414,35 +425,80 @@ module tb_sys_sync_bench
     end_test(60);
   endtask
 
+  // TRST*: the fields and the pin-control flops reset asynchronously with it. sys_fields shows
+  // the reset value by the TRST_RESET_EDGES-th sys_clk edge after TRST* falls, with TCK stopped
+  // or running, and keeps it while the fields do.
+  int unsigned trst_reset_checks = 0;
+  task automatic trst_pulse(input realtime low_ns);
+    trst_n = 1'b0;
+    fields = FIELD_RESET;
+    pins.persist = 1'b0;
+    pins.mode = 1'b0;
+    fork
+      begin
+        #(low_ns);
+        trst_n = 1'b1;
+      end
+      begin
+        repeat (TRST_RESET_EDGES) @(posedge sys_clk);
+        #0.5;
+        if (sys_fields !== FIELD_RESET)
+          fail($sformatf(
+               "sys_fields %h at the %0d-th sys_clk edge after TRST*, not the reset value %h",
+               sys_fields,
+               TRST_RESET_EDGES,
+               FIELD_RESET
+               ));
+        trst_reset_checks++;
+      end
+    join
+  endtask
+
   // TCK stopped after a change: a word the source never sampled must not appear; the change
-  // arrives once TCK runs again. Asynchronous changes (TRST* resets the fields) as well.
+  // arrives once TCK runs again. TRST* between TCK edges, with TCK running or stopped.
   task automatic t_tck_stop();
     begin_test("tck_stop", 4_000_000);
     for (int unsigned round = 0; round < 30; round++) begin
       set_ratio(round % 3);
       at_tck_fall();
       fields = random_fields();
-      if ($urandom_range(0, 1)) begin
-        // TCK stops low after this cycle; the words written while it rests are never sampled.
-        @(posedge tck);
-        tck_run = 1'b0;
-        @(negedge tck);
-        #(real'($urandom_range(1, 5)) + 0.5);
-        fields = random_fields();
-        repeat ($urandom_range(1, SETTLE_SYS_EDGES)) @(posedge sys_clk);
-        #0.5;
-        fields = random_fields();
-        repeat ($urandom_range(SETTLE_SYS_EDGES, 4 * SETTLE_SYS_EDGES)) @(posedge sys_clk);
-        tck_run = 1'b1;
-      end else begin
-        // TRST*: fields and pin-control flops reset asynchronously, between TCK edges.
-        #(real'($urandom_range(1, tck_half_ns - 1)) + 0.5);
-        fields = FIELD_RESET;
-        pins.persist = 1'b0;
-        pins.mode = 1'b0;
-      end
+      case (round % 3)
+        0: begin
+          // TCK stops low after this cycle; the words written while it rests are never sampled.
+          @(posedge tck);
+          tck_run = 1'b0;
+          @(negedge tck);
+          #(real'($urandom_range(1, 5)) + 0.5);
+          fields = random_fields();
+          repeat ($urandom_range(1, SETTLE_SYS_EDGES)) @(posedge sys_clk);
+          #0.5;
+          fields = random_fields();
+          repeat ($urandom_range(SETTLE_SYS_EDGES, 4 * SETTLE_SYS_EDGES)) @(posedge sys_clk);
+          tck_run = 1'b1;
+        end
+        1: begin
+          // TRST* between TCK edges, TCK running on.
+          #(real'($urandom_range(1, tck_half_ns - 1)) + 0.5);
+          trst_pulse(real'($urandom_range(1, 6 * tck_half_ns)) + 0.5);
+        end
+        default: begin
+          // TRST* with TCK stopped: the reset value still reaches sys_fields and stays.
+          @(posedge tck);
+          tck_run = 1'b0;
+          @(negedge tck);
+          #(real'($urandom_range(0, 2 * tck_half_ns)) + 0.5);
+          trst_pulse(real'($urandom_range(1, 6 * tck_half_ns)) + 0.5);
+          repeat (SETTLE_SYS_EDGES) begin
+            @(posedge sys_clk);
+            #0.5;
+            if (sys_fields !== FIELD_RESET) fail("sys_fields left the reset value, TCK stopped");
+          end
+          tck_run = 1'b1;
+        end
+      endcase
       settle_and_check();
     end
+    if (trst_reset_checks == 0) fail("no TRST* was checked");
     end_test(20);
   endtask
 
@@ -462,7 +518,9 @@ module tb_sys_sync_bench
       end
       #(real'($urandom_range(0, 4 * tck_half_ns)) + 0.5);
       por_pulse(real'($urandom_range(1, 6 * sys_half_ns)) + 0.5, $urandom_range(0, 1));
-      if (round % 2 == 0) begin
+      // Each POR is followed by a settled transfer, so that words keep arriving between them
+      // (a word now crosses in three more destination edges, checked before it is shown).
+      begin
         back_random = 1'b0;
         settle_and_check();
         back_random = 1'b1;
