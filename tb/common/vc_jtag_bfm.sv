@@ -162,8 +162,12 @@ interface vc_jtag_bfm;
     end
   endtask
 
-  // TRST* with TCK stopped low and TMS high, as the block's integration note asks.
+  // TRST* with TCK stopped low and TMS high, as the block's integration note asks. Called in the
+  // time step of a falling edge, it waits a quarter period first: TCK is then stopped, and a
+  // TRST* at a falling edge that moves a pad cell would be two events at once (specification,
+  // Persistence and pin control).
   task automatic trst_assert();
+    if ($realtime == last_fall_ns) #(tck_period / 4.0);
     tms    = 1'b1;
     trst_n = 1'b0;
     state  = TAP_TEST_LOGIC_RESET;

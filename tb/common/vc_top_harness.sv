@@ -1,11 +1,15 @@
 `timescale 1ns / 1ps
-// Top-level test harness: vestige_clamp with default parameters, the JTAG BFM, the board model,
-// sys_clk (random start phase, variable period), POR, a system-logic model on core_out/core_oe,
-// pad_in loopback, a companion-block extension DR on ext_tdo, and the test bookkeeping.
-// Tests instantiate `vc_top_harness h();` and call h.bfm.* / h.board.* / h.* from their initial.
-module vc_top_harness #(
-    parameter realtime TRIP_NS   = 2000.0,
-    parameter realtime GLITCH_NS = 10000.0
+// Top-level test harness: vestige_clamp at the parameter set CFG (the defaults unless given), the
+// JTAG BFM, the board model, sys_clk (random start phase, variable period), POR, a system-logic
+// model on core_out/core_oe, pad_in loopback, a companion-block DR on every extension port, and
+// the test bookkeeping. Tests instantiate `vc_top_harness #(.CFG(...)) h();` and call
+// h.bfm.* / h.board.* / h.* from their initial.
+module vc_top_harness
+  import vc_top_cfg_pkg::*;
+#(
+    parameter vc_top_cfg_t CFG       = VC_TOP_CFG_DEFAULT,
+    parameter realtime     TRIP_NS   = 2000.0,
+    parameter realtime     GLITCH_NS = 10000.0
 );
   import vc_pkg::*;
 
@@ -26,30 +30,60 @@ module vc_top_harness #(
   //                 h.sys_out / h.sys_oe (test may set), h.core_floats_in_reset (default 1: while
   //                 ic_reset_n or por_n is low the core drives nothing, as the chip in reset)
   //   pads:         pad_in = pad_override_en ? pad_override : (pad_oe ? pad_out : pad_ext)
-  //   scans:        h.load_ir(opcode) / h.scan_ir(opcode, captured)
+  //   scans:        h.load_ir(opcode) / h.scan_ir(opcode, captured), h.opcode(instr),
+  //                 h.ext_opcode(ext)   (the opcodes of CFG, IR_LEN bits)
   //                 h.init_data_scan(field_we, prog_we, addr, word, entry_pc, fields, captured)
-  //   extension:    companion DR of EXT_DR_LEN bits behind ext_select[0]: captures EXT_CAPTURE,
-  //                 shifts on rising TCK, updates ext_update at the falling edge in Update-DR
+  //   extension:    behind each ext_select[i] a companion DR of ext_dr_len(i) bits (package
+  //                 vc_top_cfg_pkg): captures ext_capture(i), shifts on rising TCK, loads
+  //                 h.ext_update_all[i] at the falling edge in Update-DR; h.ext_shift_all[i] is its
+  //                 shift stage. Extension 0 also as h.ext_shift / h.ext_update (EXT_DR_LEN bits,
+  //                 capture EXT_CAPTURE).
   //   names:        u_dut (vestige_clamp), bfm (vc_jtag_bfm), board (vc_board_model)
   // ---------------------------------------------------------------------------------------------
 
-  localparam int unsigned NUM_PINS = NUM_PINS_DEFAULT;
-  localparam int unsigned PINS_PER_CTRL = PINS_PER_CTRL_DEFAULT;
+  localparam int unsigned NUM_PINS = CFG.num_pins;
+  localparam int unsigned PINS_PER_CTRL = CFG.pins_per_ctrl;
   localparam int unsigned NUM_GROUPS = (NUM_PINS + PINS_PER_CTRL - 1) / PINS_PER_CTRL;
-  localparam int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT;
-  localparam int unsigned IR_LEN = IR_LEN_DEFAULT;
-  localparam int unsigned CMD_DEPTH = CMD_DEPTH_DEFAULT;
-  localparam int unsigned RST_CYCLES = RST_CYCLES_DEFAULT;
-  localparam int unsigned EXT_COUNT = EXT_COUNT_DEFAULT;
+  localparam int unsigned NUM_FIELDS = CFG.num_fields;
+  localparam int unsigned IR_LEN = CFG.ir_len;
+  localparam int unsigned CMD_DEPTH = CFG.cmd_depth;
+  localparam int unsigned RST_CYCLES = CFG.rst_cycles;
+  localparam int unsigned EXT_COUNT = CFG.ext_count;
   localparam int unsigned BSR_LEN = 2 * NUM_PINS + NUM_GROUPS;
   localparam int unsigned INIT_DATA_LEN = ID_FIELDS_LSB + FIELD_W * NUM_FIELDS + STATUS_W;
   localparam int unsigned REG_EN_PIN = 0;
   localparam int unsigned MUTE_PIN = 1;
   localparam int unsigned CONV_RST_PIN = 2;
-  localparam int unsigned EXT_DR_LEN = 8;
-  localparam logic [EXT_DR_LEN-1:0] EXT_CAPTURE = 8'hC5;
+  localparam int unsigned EXT_DR_LEN = ext_dr_len(0);
+  localparam logic [EXT_DR_LEN-1:0] EXT_CAPTURE = EXT_DR_LEN'(ext_capture(0));
   localparam logic [IR_LEN-1:0] OP_BYPASS = '1;
   localparam int unsigned SCAN_W = 256;  // the BFM's MAX_SCAN
+  // The board model watches pins 0 to 2 only. It stays at its default width whenever the block
+  // has no more pins: Verilator 5.052 stops with an internal fault on a test's hierarchical
+  // reference to the log's enum and struct types in a board model of another width.
+  localparam int unsigned BOARD_PINS = (NUM_PINS > NUM_PINS_DEFAULT) ? NUM_PINS : NUM_PINS_DEFAULT;
+
+  function automatic logic [IR_LEN-1:0] opcode(input instr_e instr);
+    return IR_LEN'(CFG.opcode[instr]);
+  endfunction
+
+  function automatic logic [IR_LEN-1:0] ext_opcode(input int unsigned ext);
+    return IR_LEN'(CFG.ext_opcode[ext]);
+  endfunction
+
+  function automatic logic [EXT_COUNT*IR_LEN-1:0] ext_opcodes_packed();
+    logic [EXT_COUNT*IR_LEN-1:0] value;
+    for (int unsigned ext = 0; ext < EXT_COUNT; ext++) begin
+      value[ext*IR_LEN+:IR_LEN] = IR_LEN'(CFG.ext_opcode[ext]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [EXT_COUNT*2-1:0] ext_classes_packed();
+    logic [EXT_COUNT*2-1:0] value;
+    for (int unsigned ext = 0; ext < EXT_COUNT; ext++) value[ext*2+:2] = CFG.ext_class[ext];
+    return value;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Block and its surroundings
@@ -77,7 +111,31 @@ module vc_top_harness #(
   logic                          ext_run_test_idle;
   logic                          ext_test_logic_reset;
 
-  vestige_clamp u_dut (
+  vestige_clamp #(
+      .NUM_PINS         (NUM_PINS),
+      .PINS_PER_CTRL    (PINS_PER_CTRL),
+      .CMD_DEPTH        (CMD_DEPTH),
+      .RST_CYCLES       (RST_CYCLES),
+      .IR_LEN           (IR_LEN),
+      .IDCODE_VALUE     (CFG.idcode),
+      .NUM_FIELDS       (NUM_FIELDS),
+      .FIELD_RESET      ((NUM_FIELDS * FIELD_W)'(CFG.field_reset)),
+      .CTRL_PRESET      (CFG.ctrl_preset),
+      .OP_BYPASS        (opcode(INSTR_BYPASS)),
+      .OP_IDCODE        (opcode(INSTR_IDCODE)),
+      .OP_SAMPLE_PRELOAD(opcode(INSTR_SAMPLE_PRELOAD)),
+      .OP_EXTEST        (opcode(INSTR_EXTEST)),
+      .OP_CLAMP         (opcode(INSTR_CLAMP)),
+      .OP_HIGHZ         (opcode(INSTR_HIGHZ)),
+      .OP_CLAMP_HOLD    (opcode(INSTR_CLAMP_HOLD)),
+      .OP_CLAMP_RELEASE (opcode(INSTR_CLAMP_RELEASE)),
+      .OP_INIT_SETUP    (opcode(INSTR_INIT_SETUP)),
+      .OP_INIT_RUN      (opcode(INSTR_INIT_RUN)),
+      .OP_IC_RESET      (opcode(INSTR_IC_RESET)),
+      .EXT_COUNT        (EXT_COUNT),
+      .EXT_OPCODES      (ext_opcodes_packed()),
+      .EXT_PIN_CLASS    (ext_classes_packed())
+  ) u_dut (
       .tck                 (bfm.tck),
       .tms                 (bfm.tms),
       .tdi                 (bfm.tdi),
@@ -107,15 +165,15 @@ module vc_top_harness #(
   );
 
   vc_board_model #(
-      .NUM_PINS    (NUM_PINS),
+      .NUM_PINS    (BOARD_PINS),
       .REG_EN_PIN  (REG_EN_PIN),
       .MUTE_PIN    (MUTE_PIN),
       .CONV_RST_PIN(CONV_RST_PIN),
       .TRIP_NS     (TRIP_NS),
       .GLITCH_NS   (GLITCH_NS)
   ) board (
-      .pad_out(pad_out),
-      .pad_oe (pad_oe)
+      .pad_out(BOARD_PINS'(pad_out)),
+      .pad_oe (BOARD_PINS'(pad_oe))
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -227,21 +285,35 @@ module vc_top_harness #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Companion block on extension 0: a small DR in the usual capture/shift/update form
+  // Companion blocks: behind each extension a small DR in the usual capture/shift/update form
   // ---------------------------------------------------------------------------------------------
-  logic [EXT_DR_LEN-1:0] ext_shift;
-  logic [EXT_DR_LEN-1:0] ext_update;
+  logic [ EXT_COUNT-1:0][EXT_DR_MAX-1:0] ext_shift_all;
+  logic [ EXT_COUNT-1:0][EXT_DR_MAX-1:0] ext_update_all;
+  logic [EXT_DR_LEN-1:0]                 ext_shift;
+  logic [EXT_DR_LEN-1:0]                 ext_update;
 
-  always @(posedge bfm.tck) begin
-    if (ext_select[0] && ext_capture_dr) ext_shift <= EXT_CAPTURE;
-    else if (ext_select[0] && ext_shift_dr) ext_shift <= {ext_tdi, ext_shift[EXT_DR_LEN-1:1]};
+  for (genvar ext = 0; ext < EXT_COUNT; ext++) begin : g_ext_dr
+    localparam int unsigned LEN = ext_dr_len(ext);
+    localparam logic [LEN-1:0] CAPTURE = LEN'(ext_capture(ext));
+    logic [LEN-1:0] dr_shift;
+    logic [LEN-1:0] dr_update;
+
+    always @(posedge bfm.tck) begin
+      if (ext_select[ext] && ext_capture_dr) dr_shift <= CAPTURE;
+      else if (ext_select[ext] && ext_shift_dr) dr_shift <= {ext_tdi, dr_shift[LEN-1:1]};
+    end
+
+    always @(negedge bfm.tck) begin
+      if (ext_select[ext] && ext_update_dr) dr_update <= dr_shift;
+    end
+
+    assign ext_tdo[ext] = dr_shift[0];
+    assign ext_shift_all[ext] = EXT_DR_MAX'(dr_shift);
+    assign ext_update_all[ext] = EXT_DR_MAX'(dr_update);
   end
 
-  always @(negedge bfm.tck) begin
-    if (ext_select[0] && ext_update_dr) ext_update <= ext_shift;
-  end
-
-  assign ext_tdo = EXT_COUNT'(ext_shift[0]);
+  assign ext_shift  = ext_shift_all[0][EXT_DR_LEN-1:0];
+  assign ext_update = ext_update_all[0][EXT_DR_LEN-1:0];
 
   // +VC_TRACE prints the resets and the board pins as they change, for debugging a failure.
   bit trace_on;

@@ -1,5 +1,9 @@
+tb/common/vc_top_cfg_pkg.sv
+tb/common/vc_ref_tap_pkg.sv
 tb/common/vc_ref_engine_pkg.sv
 tb/common/vc_jtag_bfm.sv
 tb/common/vc_board_model.sv
 tb/common/vc_top_harness.sv
+tb/top/engine/tb_top_engine_bench.sv
 tb/top/engine/tb_top_engine.sv
+tb/top/engine/tb_top_engine_p2.sv

@@ -2,16 +2,20 @@
 // Top-level scoreboard: runs the reference model in lock-step with the block's ports and compares
 // TDO and TDO_OE at every rising TCK edge, every pad and core input at every rising edge and just
 // after every falling edge and reset, the IC_RESET pulses against the requests the model makes,
-// and the system-clock copies of persistence, test mode and fields within their crossing latency.
+// the system-clock copies of persistence, test mode and fields within their crossing latency,
+// and the extension port (select, strobes, TDI) at every rising edge; at the parameter set CFG.
 module vc_top_scoreboard
   import vc_pkg::*;
   import vc_ref_engine_pkg::*;
   import vc_ref_model_pkg::*;
+  import vc_top_cfg_pkg::*;
 #(
-    parameter int unsigned NUM_PINS   = NUM_PINS_DEFAULT,
-    parameter int unsigned NUM_GROUPS = NUM_PINS_DEFAULT / PINS_PER_CTRL_DEFAULT,
-    parameter int unsigned NUM_FIELDS = NUM_FIELDS_DEFAULT,
-    parameter int unsigned RST_CYCLES = RST_CYCLES_DEFAULT
+    parameter vc_top_cfg_t CFG = VC_TOP_CFG_DEFAULT,
+    localparam int unsigned NUM_PINS = CFG.num_pins,
+    localparam int unsigned NUM_GROUPS = (CFG.num_pins + CFG.pins_per_ctrl - 1) / CFG.pins_per_ctrl,
+    localparam int unsigned NUM_FIELDS = CFG.num_fields,
+    localparam int unsigned RST_CYCLES = CFG.rst_cycles,
+    localparam int unsigned EXT_COUNT = CFG.ext_count
 ) (
     input logic                          tck,
     input logic                          tms,
@@ -30,7 +34,14 @@ module vc_top_scoreboard
     input logic                          ic_reset_n,
     input logic                          sys_persist,
     input logic                          sys_test_mode,
-    input logic [NUM_FIELDS*FIELD_W-1:0] sys_fields
+    input logic [NUM_FIELDS*FIELD_W-1:0] sys_fields,
+    input logic [         EXT_COUNT-1:0] ext_select,
+    input logic                          ext_tdi,
+    input logic                          ext_capture_dr,
+    input logic                          ext_shift_dr,
+    input logic                          ext_update_dr,
+    input logic                          ext_run_test_idle,
+    input logic                          ext_test_logic_reset
 );
   // ---------------------------------------------------------------------------------------------
   // API (stable)
@@ -45,6 +56,7 @@ module vc_top_scoreboard
   //   tdo_bits                  rising edges at which TDO_OE was high and TDO was compared
   //   request_count, pulse_count, latency_max (sys_clk edges, isolated requests), latency_count
   //   tlr_passes                falling edges in Test-Logic-Reset with persistence on
+  //   ext_checks                rising edges at which the extension port was compared
   // ---------------------------------------------------------------------------------------------
 
   vc_ref_top       model;
@@ -53,13 +65,16 @@ module vc_top_scoreboard
   longint unsigned fall_compares = 0;
   longint unsigned tdo_bits = 0;
   longint unsigned tlr_passes = 0;
+  longint unsigned ext_checks = 0;
   string           fail_tag;
+  bit              trace_on;
 
   initial begin
     string test_name;
     string path;
     int unsigned dot;
-    model = new(NUM_PINS);
+    model = new_ref_top(CFG);
+    trace_on = $test$plusargs("VC_TRACE");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unknown";
     path = $sformatf("%m");
     dot  = 0;
@@ -135,10 +150,44 @@ module vc_top_scoreboard
       fail($sformatf("core_in %h, model %h (%s)", core_in, expected[NUM_PINS-1:0], where));
   endfunction
 
+  // The extension port: ext_select one-hot for the current extension instruction, the strobes
+  // the TAP state's levels, ext_tdi the TDI input (the specification's port table).
+  function automatic void compare_ext();
+    logic [EXT_COUNT-1:0] expected_select;
+    tap_state_e state;
+    state = model.tap.state;
+    expected_select = '0;
+    if (model.tap.cur.dr_sel === DR_EXT) expected_select[model.tap.cur.ext_index] = 1'b1;
+    if ($isunknown(state) || $isunknown(model.tap.cur)) return;
+    ext_checks++;
+    if (ext_select !== expected_select)
+      fail($sformatf(
+           "ext_select %b, model %b (instruction %s)",
+           ext_select,
+           expected_select,
+           model.tap.cur.instr.name()
+           ));
+    if (ext_capture_dr !== (state == TAP_CAPTURE_DR) || ext_shift_dr !== (state == TAP_SHIFT_DR)
+        || ext_update_dr !== (state == TAP_UPDATE_DR)
+        || ext_run_test_idle !== (state == TAP_RUN_TEST_IDLE)
+        || ext_test_logic_reset !== (state == TAP_TEST_LOGIC_RESET))
+      fail($sformatf(
+           "extension strobes %b%b%b%b%b (capture shift update idle reset) in %s",
+           ext_capture_dr,
+           ext_shift_dr,
+           ext_update_dr,
+           ext_run_test_idle,
+           ext_test_logic_reset,
+           state.name()
+           ));
+    if (ext_tdi !== tdi) fail($sformatf("ext_tdi %b, TDI %b", ext_tdi, tdi));
+  endfunction
+
   function automatic void compare_outputs();
     compares++;
     compare_tdo();
     compare_pads("before a rising TCK edge");
+    compare_ext();
   endfunction
 
   always @(posedge tck) begin
@@ -246,6 +295,12 @@ module vc_top_scoreboard
     request.covered = 1'b0;
     request.started = 1'b0;
     requests.push_back(request);
+    if (trace_on)
+      $display(
+          "%0.1f ns trace: IC_RESET request (%s)",
+          $realtime,
+          request.isolated ? "isolated" : "follows another"
+      );
     last_request_ns = $realtime;
     request_count++;
     tck_rises_since_busy = 0;
@@ -375,9 +430,17 @@ module vc_top_scoreboard
     return 1'b1;
   endfunction
 
+  // A served request is dropped at the end of a pulse, except a recent one that has started no
+  // pulse: it may have been kept pending behind an earlier request and cross after that one's
+  // acknowledge, and with a short RST_CYCLES that crossing can start a pulse of its own after this
+  // one ended (the specification's "the pulse restarts").
   function automatic void prune_requests();
     request_t kept[$];
-    foreach (requests[index]) if (!requests[index].covered) kept.push_back(requests[index]);
+    foreach (requests[index]) begin
+      if (!requests[index].covered || (!requests[index].started &&
+          $realtime - requests[index].time_ns <= 2.0 * isolation_window()))
+        kept.push_back(requests[index]);
+    end
     requests = kept;
   endfunction
 
@@ -406,8 +469,11 @@ module vc_top_scoreboard
   // ---------------------------------------------------------------------------------------------
   // A two-flop synchronizer shows a level change at the second sys_clk edge after it.
   localparam int unsigned LEVEL_SETTLE_SYS = 2;
+  // The field crossing shows a change within 12 sys_clk edges plus 3 rising TCK edges (the
+  // specification's System-clock crossings, Latency): max(18 sys_clk, 12 TCK) covers that sum at
+  // any clock ratio.
   localparam int unsigned FIELD_SETTLE_TCK = 12;
-  localparam int unsigned FIELD_SETTLE_SYS = 12;
+  localparam int unsigned FIELD_SETTLE_SYS = 18;
 
   // The tracking state lives in objects: a level noted by the TCK-edge process and read by the
   // sys_clk process is then never a candidate for the simulator's per-process optimizations.
@@ -491,9 +557,7 @@ module vc_top_scoreboard
     check_level("sys_test_mode", sys_test_mode, mode_copy);
     // A transfer lands whole: sys_fields only ever shows a vector the fields really held.
     if (sys_fields !== sys_fields_seen) begin
-      if (!fields_copy.held(
-              sys_fields
-          ) && sys_fields !== FIELD_RESET_DEFAULT[NUM_FIELDS*FIELD_W-1:0])
+      if (!fields_copy.held(sys_fields) && sys_fields !== CFG.field_reset[NUM_FIELDS*FIELD_W-1:0])
         fail($sformatf("sys_fields %h is no value the fields held", sys_fields));
       sys_fields_seen = sys_fields;
     end
