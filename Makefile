@@ -201,10 +201,8 @@ elab-%:
 # coverage-report merges them, RTL only. One build serves both targets.
 # ----------------------------------------------------------------------
 COV_LIMIT := 90
-COV_WAIVERS := scripts/coverage_waivers
-
 coverage-report:
-	@bash scripts/coverage.sh $(BUILD) $(COV_WAIVERS) $(COV_LIMIT)
+	@bash scripts/coverage.sh $(BUILD) $(COV_LIMIT)
 
 coverage:
 	@status=0; \
@@ -219,6 +217,7 @@ coverage:
 -include mutants/mutants.mk
 -include flow/pnr.mk
 -include flow/tap_link/timing.mk
+-include flow/rail_seq/timing.mk
 
 # ----------------------------------------------------------------------
 clean:

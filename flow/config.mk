@@ -9,6 +9,9 @@ export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell sed -e 's://.*::' \
 export SDC_FILE = $(PROJECT_ROOT)/flow/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# The pad-side cell wrappers instantiate their IHP cells (specification, Persistence and pin
+# control: Cells), which synthesis keeps as they are.
+export VERILOG_DEFINES = -DVC_LIB_CELLS
 export SYNTH_ARGS = -noabc
 export CORNERS = slow fast
 

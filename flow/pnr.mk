@@ -1,6 +1,7 @@
 # Release sign-off, outside the per-landing CI: the stock OpenROAD flow on IHP SG13G2 with
-# flow/config.mk, the routed-layout check (flow/check_pnr.tcl) and the gate-level test of the
-# synthesized and the final netlist in Icarus with the IHP cell models.
+# flow/config.mk, the routed-layout check (flow/check_pnr.tcl), the gate-level test of the
+# synthesized and the final netlist in Icarus with the IHP cell models, and the glitch test of
+# the final netlist with its SDF delays (flow/write_sdf.tcl, tb/gate/tb_gate_sdf.sv).
 # Needs FLOW_HOME (OpenROAD-flow-scripts' flow directory) and PDK_ROOT in the environment.
 
 PNR_WORK ?= $(abspath $(BUILD)/pnr)
@@ -20,13 +21,16 @@ GATE_BUILD ?= $(abspath $(BUILD)/pnr)/gate
 # buffers and resized cells.
 GATE_NETLISTS := 1_2_yosys 6_final
 GATE_TESTS := reset_from_x top_sequence
+# The flow writes no SDF of its own: flow/write_sdf.tcl writes one per corner from the final
+# database and its parasitics.
+SDF_CORNERS := slow fast
 
-.PHONY: pnr pnr-tools pnr-flow pnr-check pnr-gate
+.PHONY: pnr pnr-tools pnr-flow pnr-check pnr-gate pnr-sdf
 
 pnr: pnr-tools
 	@$(MAKE) pnr-flow
 	@status=0; \
-	for step in pnr-check pnr-gate; do $(MAKE) $$step || status=1; done; \
+	for step in pnr-check pnr-gate pnr-sdf; do $(MAKE) $$step || status=1; done; \
 	if [ $$status = 0 ]; then echo "PNR-PASS"; else echo "PNR-FAIL"; fi; \
 	exit $$status
 
@@ -78,5 +82,40 @@ pnr-gate: pnr-tools
 	      echo "TARGET pnr_gate_$${netlist}_$$test FAIL $$(grep -m1 -E 'FAIL|rror' $$log)"; \
 	      status=1; fi; \
 	  done; \
+	done; \
+	exit $$status
+
+# The routed netlist (6_final_sdf.v, written with the SDF from the final database) with the SDF
+# delays of each corner, compiled with the cells' specify blocks and wire delays (no -gno-specify;
+# Icarus ignores the timing checks, which the layout check times instead). A run passes on exit
+# code 0, its PASS line, a TARGET line with zero runts, no FAIL text and no error or warning
+# from the SDF annotation.
+pnr-sdf: pnr-tools
+	@mkdir -p $(GATE_BUILD)
+	@rm -f $(PNR_LOGS)/write_sdf.log
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/flow/write_sdf.tcl RUN_LOG_NAME_STEM=write_sdf \
+	  > /dev/null 2>&1 || true
+	@grep -E '^SDF-' $(PNR_LOGS)/write_sdf.log || { echo "PNR-FAIL sdf: write_sdf printed nothing"; exit 1; }
+	@status=0; stem=$(GATE_BUILD)/6_final_sdf; \
+	if ! grep -q '^SDF-WRITTEN netlist ' $(PNR_LOGS)/write_sdf.log; then \
+	  echo "PNR-FAIL sdf: no netlist written"; exit 1; fi; \
+	if ! iverilog -g2012 -gspecify -ginterconnect -s tb_gate_sdf -o $$stem.vvp \
+	    $(GATE_CELLS)/sg13g2_udp.v $(GATE_CELLS)/sg13g2_stdcell.v $(PNR_RESULTS)/6_final_sdf.v \
+	    tb/gate/tb_gate_sdf.sv > $$stem.build.log 2>&1; then \
+	  grep -v -e 'sorry: ifnone' -e 'Timing checks are not supported' $$stem.build.log | tail -n 10; \
+	  echo "PNR-FAIL sdf: did not compile"; exit 1; fi; \
+	for corner in $(SDF_CORNERS); do \
+	  sdf=$(PNR_RESULTS)/6_final_$$corner.sdf; log=$$stem.$$corner.log; rc=0; \
+	  if ! grep -q "^SDF-WRITTEN $$corner " $(PNR_LOGS)/write_sdf.log || [ ! -s $$sdf ]; then \
+	    echo "TARGET pnr_sdf_$$corner FAIL no SDF for corner $$corner"; status=1; continue; fi; \
+	  vvp -n $$stem.vvp +SDF=$$sdf > $$log 2>&1 || rc=$$?; \
+	  grep -E '^(RUNT|TRANSITION|INFO)' $$log | sed "s/^/$$corner: /"; \
+	  if [ $$rc = 0 ] && grep -q '^PASS tb_gate_sdf.glitch' $$log \
+	      && grep -q '^TARGET pnr_sdf_runts count=0 ' $$log && ! grep -q FAIL $$log \
+	      && ! grep -Eqi 'error|sdf warning' $$log; then \
+	    echo "TARGET pnr_sdf_$$corner $$(grep -m1 '^TARGET' $$log) PASS"; \
+	  else \
+	    echo "TARGET pnr_sdf_$$corner FAIL $$(grep -a -m1 -Ei 'FAIL|error|sdf warning' $$log)"; \
+	    status=1; fi; \
 	done; \
 	exit $$status

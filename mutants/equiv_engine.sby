@@ -1,7 +1,8 @@
 # Equivalence of the engine lines that the mutant draw passed over: each task checks the engine
 # against a copy with one reset value changed (made by make mutants from mutants/passed_over.tsv)
 # in the miter equiv_engine_miter.sv; PDR finds the inductive invariant itself. Task ctl is a
-# fault that changes the status and must fail.
+# fault that changes the status and must fail. make mutants writes each copy and a copy of this
+# file with @EQUIV_DIR@ replaced by its run folder.
 [tasks]
 p01
 p03
@@ -31,8 +32,8 @@ check -assert
 ../rtl/common/vc_sync_2ff.sv
 ../rtl/vc_engine.sv
 equiv_engine_miter.sv
-p01: vc_engine_gate.sv ../build/mutants/equiv/p01/vc_engine_gate.sv
-p03: vc_engine_gate.sv ../build/mutants/equiv/p03/vc_engine_gate.sv
-p04: vc_engine_gate.sv ../build/mutants/equiv/p04/vc_engine_gate.sv
-p06: vc_engine_gate.sv ../build/mutants/equiv/p06/vc_engine_gate.sv
-ctl: vc_engine_gate.sv ../build/mutants/equiv/ctl/vc_engine_gate.sv
+p01: vc_engine_gate.sv @EQUIV_DIR@/p01/vc_engine_gate.sv
+p03: vc_engine_gate.sv @EQUIV_DIR@/p03/vc_engine_gate.sv
+p04: vc_engine_gate.sv @EQUIV_DIR@/p04/vc_engine_gate.sv
+p06: vc_engine_gate.sv @EQUIV_DIR@/p06/vc_engine_gate.sv
+ctl: vc_engine_gate.sv @EQUIV_DIR@/ctl/vc_engine_gate.sv
