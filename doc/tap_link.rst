@@ -59,7 +59,7 @@ Inside vc_tap_link::
         |                       (to all)   v  req_if      |
         |     +------------------------------------------+-----+
         +---->| vc_tap_link_ctrl                                |<-- tap_enable
-              |  vc_sync_2ff per TAP -> enabled (rise)          |
+              |  vc_sync_2ff_arst per TAP -> enabled (rise)     |
               |  linked (fall, in RTI), park_tms (fall, preset) |
               +------------------------+------------------------+
                                        | path_if (linked, park_tms)
@@ -157,7 +157,8 @@ vc_tap_link_reg       the link register: shift stage (Capture-DR, Shift-DR) and 
 vc_tap_link_ctrl      enable synchronizers, the ``linked`` flops, the parking      tck rise,
                       flop ``park_tms``, the TDO enable window ``oe_window``       tck fall
 vc_tap_link_chain     TMS muxes, TDI chain, TDO and TDO enable muxes               none
-vc_sync_2ff           two-flop synchronizer (common primitive), one per TAP        tck rise
+vc_sync_2ff_arst      two-flop synchronizer with asynchronous reset (common        tck rise
+                      primitive), one per TAP
 vc_tap_link           top: wiring, ``tap_trst_n``, parameter check
 ====================  ===========================================================  =========
 
@@ -359,7 +360,7 @@ Chip-side enable
 ----------------
 
 ``tap_enable[i]`` is an asynchronous level, synchronized into TCK by a
-vc_sync_2ff with no reset (see `Reset scheme`_). ``tap_enable`` sampled at
+vc_sync_2ff_arst reset to 0 by ``tck_rst_n`` (see `Reset scheme`_). ``tap_enable`` sampled at
 rising edge k is in ``enabled`` from rising edge k+1 on: a Capture-DR at
 edge k+2 or later reads it, and so does every falling edge after edge k+1.
 
@@ -457,19 +458,21 @@ tracker ``state``        tck_rst_n    1149.1: TRST* puts the TAP in Test-Logic-R
 ``park_tms`` (preset)    tck_rst_n    internal TAPs must see TMS high across their own reset
                                       release (no recovery race into a wrong state)
 ``oe_window``            tck_rst_n    chip TDO driver off from power-up, TCK stopped
+enable synchronizers     tck_rst_n    ``enabled`` is defined (0) from power-up and after TRST*
+                                      with TCK stopped; the enable reaches it two rising edges
+                                      after TCK runs, before any read (below)
 =======================  ===========  ==============================================================
 
 ``tap_trst_n`` is ``tck_rst_n`` itself (a gate, no flop). The link shift
 stage is datapath and has no reset. Test-Logic-Reset clears ``request``
 synchronously (falling edge).
 
-The enable synchronizers have no reset. Resetting them from ``tck_rst_n``
-would use one net as both an asynchronous and a synchronous reset, and would
-act only where TCK runs during TRST*. A stale ``enabled`` after power-up
-clears at the second rising edge once TCK runs; nothing reads it sooner:
-both a Capture-DR of the link register and a request need TAP_LINK loaded
-by an IR scan first, at least ten TCK edges after reset, and ``linked`` is
-``request AND enabled`` with ``request`` 0 until then.
+The enable synchronizers reset to 0 with the rest of the link state. After
+a reset ``enabled`` follows ``tap_enable`` from the second rising edge once
+TCK runs; nothing reads it sooner: both a Capture-DR of the link register
+and a request need TAP_LINK loaded by an IR scan first, at least ten TCK
+edges after reset, and ``linked`` is ``request AND enabled`` with
+``request`` 0 until then.
 
 Readings
 ========
@@ -518,9 +521,11 @@ Integration notes
   linked leaves step with the chain.
 - Hold TMS high while TRST* or POR is released, as for vestige_clamp; the
   internal TAPs get TMS high from ``park_tms`` anyway.
-- A debugger declares vestige_clamp first and the internal TAPs after it in
-  link order, each disabled at start; enabling TAP i scans the link register
-  with bit i set and passes Run-Test/Idle (OpenOCD: a tap-enable event).
+- A debugger declares the TAPs in the order it counts them. OpenOCD counts
+  from TDO, so it declares internal TAP N_TAPS-1 first, down to TAP 0, then
+  vestige_clamp; every internal TAP is disabled at start, and enabling TAP i
+  scans the link register with bit i set and passes Run-Test/Idle (a
+  tap-enable event).
 
 Verification plan
 =================

@@ -19,17 +19,18 @@ module vc_tap_link_ctrl
   logic              park_tms;
   logic              oe_window;
 
-  // The enables are chip-side levels with no relation to TCK. No reset: a
-  // stale copy clears two rising edges after TCK starts, and the first read
-  // (a Capture-DR, or a request applied in Run-Test/Idle) needs many more.
+  // The enables are chip-side levels with no relation to TCK. Reset with the
+  // rest of the link state to "disabled", with TCK stopped, so the copy is
+  // defined from power-up; the enable reaches it two rising edges after TCK
+  // starts, long before an IR scan can load TAP_LINK.
   for (genvar tap = 0; tap < N_TAPS; tap++) begin : g_enable_sync
-    vc_sync_2ff #(
+    vc_sync_2ff_arst #(
         .RESET_VALUE(1'b0)
     ) u_enable_sync (
-        .clk  (tck),
-        .rst_n(1'b1),
-        .d    (tap_enable[tap]),
-        .q    (enabled[tap])
+        .clk   (tck),
+        .arst_n(tck_rst_n),
+        .d     (tap_enable[tap]),
+        .q     (enabled[tap])
     );
   end
 

@@ -2,16 +2,19 @@
 # Runs one OpenOCD peer test: starts the model's remote_bitbang server on
 # 127.0.0.1, runs OpenOCD's scan script against it, and ends both.
 # Arguments: model binary, test name, seed, file stem for the run's files,
-# then any further model plusargs.
+# then any further model plusargs. Another peer bench reuses it with its own
+# name and script in VC_BENCH and VC_OPENOCD_SCRIPT.
 set -euo pipefail
 
 model=$1 test=$2 seed=$3 stem=$4
 shift 4
 here=$(dirname "$0")
+bench=${VC_BENCH:-openocd}
+script=${VC_OPENOCD_SCRIPT:-$here/vc_openocd.tcl}
 port_file="$stem.port"
 rm -f "$port_file" "$stem".*.svf
 
-command -v openocd >/dev/null || { echo "FAIL openocd.$test: openocd not found"; exit 1; }
+command -v openocd >/dev/null || { echo "FAIL $bench.$test: openocd not found"; exit 1; }
 
 "$model" "+TEST=$test" +verilator+rand+reset+2 "+verilator+seed+$seed" \
   "+RBB_PORT_FILE=$port_file" "$@" >"$stem.model.log" 2>&1 &
@@ -26,9 +29,9 @@ done
 openocd_rc=0
 if [[ -s "$port_file" ]]; then
   VC_PORT=$(cat "$port_file") VC_TEST=$test VC_WORK=$stem \
-    timeout 300 openocd -f "$here/vc_openocd.tcl" >"$stem.openocd.log" 2>&1 || openocd_rc=$?
+    timeout 300 openocd -f "$script" >"$stem.openocd.log" 2>&1 || openocd_rc=$?
 else
-  echo "FAIL openocd.$test: the model published no port" >"$stem.openocd.log"
+  echo "FAIL $bench.$test: the model published no port" >"$stem.openocd.log"
   openocd_rc=1
 fi
 
@@ -38,7 +41,7 @@ for _ in $(seq 1 100); do
   sleep 0.1
 done
 if kill -0 "$model_pid" 2>/dev/null; then
-  echo "FAIL openocd.$test: the model did not end after OpenOCD closed"
+  echo "FAIL $bench.$test: the model did not end after OpenOCD closed"
   kill "$model_pid" 2>/dev/null || true
 fi
 model_rc=0
