@@ -237,6 +237,7 @@ module vestige_clamp
       .FIELD_RESET(FIELD_RESET)
   ) u_sys_sync (
       .tck          (tck),
+      .tck_rst_n    (tck_rst_n),
       .por_n        (por_n),
       .sys_clk      (sys_clk),
       .sys_rst_n    (sys_rst_n),
