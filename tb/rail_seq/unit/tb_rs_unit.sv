@@ -1,0 +1,593 @@
+`timescale 1ns / 1ps
+// Unit tests of vc_rail_seq at six rails, two converters, AUTO_START = 0 and short reset values
+// (delays, timeouts, filter, mute lead and settle of tens of cycles); every output, the state and
+// every read compared with the reference model at each edge.
+module tb_rs_unit;
+  import vc_rs_ref_pkg::*;
+
+  localparam int unsigned N_RAILS = 6;
+  localparam int unsigned N_CONV = 2;
+  localparam int unsigned LOG_DEPTH = 8;
+
+  tb_rs_env #(
+      .BENCH     ("tb_rs_unit"),
+      .N_RAILS   (N_RAILS),
+      .N_CONV    (N_CONV),
+      .LOG_DEPTH (LOG_DEPTH),
+      .AUTO_START(0)
+  ) env ();
+
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CTRL = 12'h004;
+  localparam logic [11:0] A_STATUS = 12'h008;
+  localparam logic [11:0] A_LOGSTAT = 12'h00C;
+  localparam logic [11:0] A_IRQ_EN = 12'h010;
+  localparam logic [11:0] A_IRQ_ST = 12'h014;
+  localparam logic [11:0] A_MUTE_LEAD = 12'h018;
+  localparam logic [11:0] A_MUTE_SETTLE = 12'h01C;
+  localparam logic [11:0] A_CONV_DELAY = 12'h020;
+  localparam logic [11:0] A_CONV_MAP = 12'h040;
+  localparam logic [11:0] A_LOG = 12'h080;
+  localparam logic [31:0] C_START = 32'h11;
+  localparam logic [31:0] C_POWER_DOWN = 32'h12;
+  localparam logic [31:0] C_CLEAR = 32'h14;
+  localparam int unsigned R_SLOT = 0;
+  localparam int unsigned R_DELAY = 1;
+  localparam int unsigned R_TIMEOUT = 2;
+  localparam int unsigned R_FILTER = 3;
+
+  // Reads every register of the map; the environment compares each with the model.
+  task automatic read_all();
+    logic [31:0] data;
+    for (int unsigned addr = 0; addr < 12'h024; addr += 4) env.rd(12'(addr), data);
+    for (int c = 0; c < N_CONV; c++) env.rd(A_CONV_MAP + 12'(4 * c), data);
+    for (int i = 0; i < LOG_DEPTH; i++) env.rd(A_LOG + 12'(4 * i), data);
+    for (int r = 0; r < N_RAILS; r++) begin
+      for (int k = 0; k < 4; k++) env.rd(12'h100 + 12'(16 * r + 4 * k), data);
+    end
+  endtask
+
+  task automatic expect_log(input int unsigned count);
+    if (env.model.f.log_count != count) begin
+      env.fail($sformatf(
+               "model log holds %0d entries, test expects %0d", env.model.f.log_count, count));
+    end
+    read_all();
+  endtask
+
+  task automatic hold_for(input int unsigned held_cycles);
+    env.set_hold(1'b1);
+    env.cycles(held_cycles);
+    env.set_hold(1'b0);
+  endtask
+
+  // ---- directed tests -------------------------------------------------------------------------
+  task automatic t_regs_reset();
+    logic [31:0] data;
+    env.begin_test("regs_reset", 10_000);
+    read_all();
+    env.rd(A_ID, data);
+    if (data !== 32'h5253_0100) env.fail($sformatf("ID reads %08h", data));
+    env.rd(A_CTRL, data);
+    if (data !== 32'h10) env.fail($sformatf("CTRL reads %08h after POR", data));
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_power_up();
+    env.begin_test("power_up", 20_000);
+    env.power_up_and_settle();
+    if (env.model.f.rail_en != 8'h3F) env.fail("not every rail enabled in ON");
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // Shared slots, per-rail delays and a converter map of two rails.
+  task automatic t_slots_shared();
+    int unsigned slots[N_RAILS] = '{0, 0, 2, 2, 5, 7};
+    env.begin_test("slots_shared", 30_000);
+    for (int r = 0; r < N_RAILS; r++) begin
+      env.rail_reg(r, R_SLOT, slots[r]);
+      env.rail_reg(r, R_DELAY, 5 + 7 * r);
+    end
+    env.wr(A_CONV_MAP, 32'h03);
+    env.conv_map_board[0] = 6'h03;
+    env.wr(A_CONV_MAP + 4, 32'h00);
+    env.conv_map_board[1] = 6'h00;
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_power_down();
+    env.begin_test("power_down", 30_000);
+    env.wr(A_IRQ_EN, 32'hF);
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    env.cycles(5);
+    if (!env.irq) env.fail("no interrupt after up_done and down_done");
+    env.wr(A_IRQ_ST, 32'hF);
+    env.cycles(3);
+    // Power-down during UP, at the edge of a slot completion and during the lead.
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(2, PH_PGWAIT, 2000);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(3, PH_DELAY, 2000);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_phase(ST_DOWN, PH_LEAD, 100);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // Zero slot delays, so the mute lead alone separates the mute from the first enable fall: a
+  // power-down, a single-rail drop, a fault shutdown and a lead lowered and raised during a lead.
+  task automatic t_mute_lead();
+    env.begin_test("mute_lead", 100_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, 0);
+    env.wr(A_MUTE_LEAD, 25);
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 500);
+    env.power_up_and_settle();
+    @(negedge env.clk);
+    env.rail_req = 6'b111101;
+    env.wait_on_done(500);
+    env.board.lose_now(3);
+    env.wait_until_state(ST_FAULT, 500);
+    env.clear_faults_to_off();
+    env.rail_req = '1;
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.cycles(5);
+    env.wr(A_MUTE_LEAD, 3);
+    env.wait_until_state(ST_OFF, 500);
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.cycles(2);
+    env.wr(A_MUTE_LEAD, 40);
+    env.wait_until_state(ST_OFF, 500);
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_fault_timeout();
+    env.begin_test("fault_timeout", 200_000);
+    for (int s = 0; s < N_RAILS; s++) begin
+      env.reset_board();
+      env.board.never_good[s] = 1'b1;
+      env.wr(A_CTRL, C_START);
+      env.wait_until_state(ST_FAULT, 5000);
+      expect_log(1);
+      env.board.never_good[s] = 1'b0;
+      env.clear_faults_to_off();
+      expect_log(0);
+    end
+    // A rail that was good and fell again before its slot completed (timeout rule).
+    env.rail_reg(1, R_SLOT, 0);
+    env.board.pg_delay[0]   = 2;
+    env.board.pg_delay[1]   = 40;
+    env.board.lose_after[0] = 8;
+    env.wr(A_CTRL, C_START);
+    env.wait_until_state(ST_FAULT, 5000);
+    expect_log(1);
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_fault_pg_loss();
+    env.begin_test("fault_pg_loss", 200_000);
+    for (int s = 0; s < N_RAILS; s++) begin
+      // Lost while later slots are still powering up (or in the tail for the last rail).
+      env.reset_board();
+      env.board.lose_after[s] = 12;
+      env.wr(A_CTRL, C_START);
+      env.wait_until_state(ST_FAULT, 5000);
+      expect_log(1);
+      env.clear_faults_to_off();
+      // Lost in ON after the tail.
+      env.reset_board();
+      env.power_up_and_settle();
+      env.board.lose_now(s);
+      env.wait_until_state(ST_FAULT, 5000);
+      env.clear_faults_to_off();
+    end
+    // Two rails lost at one edge: one entry, the overflow bit.
+    env.reset_board();
+    env.power_up_and_settle();
+    @(negedge env.clk);
+    env.board.lose_now(1);
+    env.board.lose_now(4);
+    env.wait_until_state(ST_FAULT, 5000);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_fault_hard();
+    env.begin_test("fault_hard", 200_000);
+    for (int s = 0; s < N_RAILS; s++) begin
+      env.reset_board();
+      env.wr(A_CTRL, C_START);
+      env.wait_slot(s, (s % 2 == 0) ? PH_PGWAIT : PH_DELAY, 5000);
+      env.pulse_hard_fault(2 + s);
+      env.wait_until_state(ST_FAULT, 5000);
+      expect_log(1);
+      env.clear_faults_to_off();
+    end
+    // In ON, in OFF (logged only), in a DOWN and in FAULT_DOWN (logged, shutdown continues).
+    env.power_up_and_settle();
+    env.pulse_hard_fault(3);
+    env.wait_until_state(ST_FAULT, 5000);
+    env.pulse_hard_fault(2);
+    env.clear_faults_to_off();
+    env.pulse_hard_fault(2);
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    env.pulse_hard_fault(2);
+    env.wait_until_state(ST_OFF, 5000);
+    env.power_up_and_settle();
+    env.board.lose_now(5);
+    env.wait_until_phase(ST_FAULT_DOWN, PH_DROP, 500);
+    env.pulse_hard_fault(2);
+    env.wait_until_state(ST_FAULT, 5000);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // Hard-fault interlock (specification, Power-down, faults and the mute lead): a START written
+  // while the hard-fault level is high is dropped, after CLEAR_FAULTS and at the end of a hold
+  // alike, and is not taken when the level falls; a START written after that powers up.
+  task automatic t_fault_interlock();
+    env.begin_test("fault_interlock", 200_000);
+    env.power_up_and_settle();
+    @(negedge env.clk);
+    env.hard_fault = 1'b1;
+    env.wait_until_state(ST_FAULT, 5000);
+    env.clear_faults_to_off();
+    env.wr(A_CTRL, C_START);
+    env.cycles(40);
+    if (env.model.f.state != ST_OFF) env.fail("START taken with the hard-fault level high");
+    // A START that waits through a hold and meets the level at the hold's end.
+    env.set_hold(1'b1);
+    env.wr(A_CTRL, C_START);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.cycles(40);
+    if (env.model.f.state != ST_OFF) env.fail("held START taken with the hard-fault level high");
+    // The level falls: the dropped STARTs stay dropped, a new one powers up.
+    @(negedge env.clk);
+    env.hard_fault = 1'b0;
+    env.cycles(40);
+    if (env.model.f.state != ST_OFF) env.fail("a dropped START was taken when the level fell");
+    env.power_up_and_settle();
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // Hold entered and left in every state and phase, with commands and requests waiting in it.
+  task automatic t_hold_states();
+    env.begin_test("hold_states", 300_000);
+    hold_for(40);  // OFF
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(1, PH_DELAY, 2000);
+    hold_for(50);  // UP, slot delay
+    env.wait_slot(2, PH_PGWAIT, 2000);
+    hold_for(50);  // UP, power-good wait (longer than the timeout)
+    env.wait_until_phase(ST_ON, PH_CONV, 2000);
+    hold_for(30);
+    env.wait_until_phase(ST_ON, PH_SETTLE, 2000);
+    hold_for(60);
+    env.wait_on_done(2000);
+    hold_for(20);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_phase(ST_DOWN, PH_LEAD, 100);
+    hold_for(25);
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    hold_for(25);
+    env.wait_until_state(ST_OFF, 5000);
+    env.board.never_good[3] = 1'b1;
+    env.wr(A_CTRL, C_START);
+    env.wait_until_phase(ST_FAULT_DOWN, PH_LEAD, 5000);
+    hold_for(30);
+    env.wait_until_phase(ST_FAULT_DOWN, PH_DROP, 500);
+    hold_for(30);
+    env.wait_until_state(ST_FAULT, 5000);
+    hold_for(30);
+    env.board.never_good[3] = 1'b0;
+    // CLEAR_FAULTS and START waiting in the hold.
+    env.set_hold(1'b1);
+    env.wr(A_CTRL, C_CLEAR);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.wait_until_state(ST_OFF, 100);
+    env.set_hold(1'b1);
+    env.wr(A_CTRL, C_START);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.wait_on_done(5000);
+    // Single-rail drop and raise held in the middle.
+    @(negedge env.clk);
+    env.rail_req = 6'b110111;
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    hold_for(30);
+    env.wait_on_done(5000);
+    @(negedge env.clk);
+    env.rail_req = 6'b111111;
+    env.wait_until_phase(ST_UP, PH_PGWAIT, 500);
+    hold_for(30);
+    env.wait_on_done(5000);
+    // Request change and POWER_DOWN written in hold: both wait; POWER_DOWN wins at the end.
+    env.set_hold(1'b1);
+    env.rail_req = 6'b011111;
+    env.wr(A_CTRL, C_START);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.wait_until_state(ST_OFF, 5000);
+    // START then POWER_DOWN in one write while held in OFF: POWER_DOWN is kept, START dropped.
+    env.set_hold(1'b1);
+    env.wr(A_CTRL, 32'h13);
+    env.cycles(5);
+    env.set_hold(1'b0);
+    env.cycles(20);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_hold_faults();
+    env.begin_test("hold_faults", 300_000);
+    // Power-good lost in hold: logged with held, acted on at the end of the hold.
+    env.power_up_and_settle();
+    env.set_hold(1'b1);
+    env.cycles(5);
+    env.board.lose_now(2);
+    env.cycles(40);
+    env.set_hold(1'b0);
+    env.wait_until_state(ST_FAULT, 5000);
+    expect_log(2);
+    env.clear_faults_to_off();
+    // Hard fault in hold, in ON: the shutdown runs through the hold and ends held in FAULT.
+    env.reset_board();
+    env.power_up_and_settle();
+    env.set_hold(1'b1);
+    env.cycles(5);
+    env.pulse_hard_fault(3);
+    env.wait_until_state(ST_FAULT, 5000);
+    env.cycles(10);
+    env.wr(A_CTRL, C_CLEAR);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.wait_until_state(ST_OFF, 100);
+    // Hard fault in hold during UP.
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(2, PH_PGWAIT, 2000);
+    env.set_hold(1'b1);
+    env.cycles(3);
+    env.pulse_hard_fault(2);
+    env.wait_until_state(ST_FAULT, 5000);
+    env.set_hold(1'b0);
+    env.clear_faults_to_off();
+    // Hard fault during a held POWER_DOWN: the held shutdown then runs through the hold.
+    env.power_up_and_settle();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    env.set_hold(1'b1);
+    env.cycles(10);
+    env.pulse_hard_fault(2);
+    env.wait_until_state(ST_OFF, 5000);
+    env.cycles(10);
+    env.set_hold(1'b0);
+    env.cycles(10);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_test_mode_hold();
+    env.begin_test("test_mode_hold", 100_000);
+    env.power_up_and_settle();
+    // Test mode alone holds with HOLD_ON_TEST = 1.
+    @(negedge env.clk);
+    env.sys_test_mode = 1'b1;
+    env.board.lose_now(0);
+    env.cycles(30);
+    env.sys_test_mode = 1'b0;
+    env.wait_until_state(ST_FAULT, 5000);
+    env.clear_faults_to_off();
+    env.reset_board();
+    // HOLD_ON_TEST cleared (START without bit 4): test mode no longer holds.
+    env.wr(A_CTRL, 32'h01);
+    env.wait_on_done(5000);
+    @(negedge env.clk);
+    env.sys_test_mode = 1'b1;
+    env.board.lose_now(1);
+    env.wait_until_state(ST_FAULT, 5000);
+    env.sys_test_mode = 1'b0;
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_rail_requests();
+    env.begin_test("rail_requests", 300_000);
+    env.wr(A_CONV_MAP, 32'h03);
+    env.conv_map_board[0] = 6'h03;
+    env.wr(A_CONV_MAP + 4, 32'h30);
+    env.conv_map_board[1] = 6'h30;
+    env.power_up_and_settle();
+    // Down only.
+    @(negedge env.clk);
+    env.rail_req = 6'b101111;
+    env.wait_until_state(ST_DOWN, 10);
+    env.wait_on_done(5000);
+    // Up only.
+    @(negedge env.clk);
+    env.rail_req = 6'b111111;
+    env.wait_until_state(ST_UP, 10);
+    env.wait_on_done(5000);
+    // Both: drop 0 and 5, raise nothing new; then drop 1 and raise 0 and 5.
+    @(negedge env.clk);
+    env.rail_req = 6'b011110;
+    env.wait_on_done(5000);
+    @(negedge env.clk);
+    env.rail_req = 6'b111101;
+    env.wait_until_state(ST_UP, 5000);
+    env.wait_on_done(5000);
+    // A change during the tail, one during a single-rail drop, one during a raise.
+    env.wait_until_phase(ST_ON, PH_DONE, 5000);
+    @(negedge env.clk);
+    env.rail_req = 6'b111111;
+    env.wait_until_phase(ST_ON, PH_SETTLE, 5000);
+    @(negedge env.clk);
+    env.rail_req = 6'b110111;
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    @(negedge env.clk);
+    env.rail_req = 6'b010111;
+    env.wait_until_state(ST_ON, 5000);
+    env.wait_until_state(ST_DOWN, 10);
+    env.wait_until_state(ST_ON, 5000);
+    @(negedge env.clk);
+    env.rail_req = 6'b111111;
+    env.wait_until_phase(ST_UP, PH_DELAY, 50);
+    @(negedge env.clk);
+    env.rail_req = 6'b111110;
+    env.wait_on_done(5000);
+    // POWER_DOWN during a single-rail drop; a fault during a raise.
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    env.rail_req = 6'b111111;
+    env.power_up_and_settle();
+    @(negedge env.clk);
+    env.rail_req = 6'b111011;
+    env.wait_until_phase(ST_DOWN, PH_LEAD, 20);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    env.rail_req = 6'b111011;
+    env.power_up_and_settle();
+    env.board.never_good[2] = 1'b1;
+    @(negedge env.clk);
+    env.rail_req = 6'b111111;
+    env.wait_until_state(ST_FAULT, 5000);
+    env.board.never_good[2] = 1'b0;
+    env.clear_faults_to_off();
+    // START with nothing requested goes to ON at once.
+    env.rail_req = '0;
+    env.power_up_and_settle();
+    @(negedge env.clk);
+    env.rail_req = 6'b000101;
+    env.wait_on_done(5000);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  task automatic t_warm_reset();
+    env.begin_test("warm_reset", 300_000);
+    env.pulse_warm(3);  // OFF
+    env.cycles(5);
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(1, PH_PGWAIT, 2000);
+    env.pulse_warm(4);  // UP
+    env.wait_until_phase(ST_ON, PH_CONV, 2000);
+    env.pulse_warm(2);  // tail, converter delay
+    env.wait_until_phase(ST_ON, PH_SETTLE, 2000);
+    env.pulse_warm(5);  // tail, mute settle
+    env.wait_on_done(2000);
+    env.pulse_warm(3);  // ON after the tail
+    env.wait_on_done(2000);
+    // Warm reset in hold: pending, acted on at the end of the hold.
+    env.set_hold(1'b1);
+    env.cycles(5);
+    env.pulse_warm(3);
+    env.cycles(20);
+    env.set_hold(1'b0);
+    env.wait_on_done(2000);
+    // Warm reset that is still low when the hold ends.
+    env.set_hold(1'b1);
+    env.cycles(5);
+    @(negedge env.clk);
+    env.warm_rst_n = 1'b0;
+    env.cycles(20);
+    env.set_hold(1'b0);
+    env.cycles(10);
+    env.warm_rst_n = 1'b1;
+    env.wait_on_done(2000);
+    // Single-rail drop, DOWN, FAULT_DOWN, FAULT.
+    @(negedge env.clk);
+    env.rail_req = 6'b111110;
+    env.wait_until_phase(ST_DOWN, PH_DROP, 500);
+    env.pulse_warm(3);
+    env.wait_on_done(2000);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_phase(ST_DOWN, PH_LEAD, 50);
+    env.pulse_warm(3);
+    env.wait_until_state(ST_OFF, 5000);
+    env.board.never_good[4] = 1'b1;
+    env.wr(A_CTRL, C_START);
+    env.wait_until_state(ST_FAULT_DOWN, 5000);
+    env.pulse_warm(3);
+    env.wait_until_state(ST_FAULT, 5000);
+    env.pulse_warm(3);
+    env.cycles(5);
+    read_all();
+    env.end_test(1'b0);
+  endtask
+
+  task automatic t_log_overflow();
+    logic [31:0] data;
+    env.begin_test("log_overflow", 100_000);
+    env.wr(A_IRQ_EN, 32'h3);
+    for (int i = 0; i < LOG_DEPTH + 3; i++) begin
+      env.pulse_hard_fault(2);
+      env.cycles(4);
+    end
+    read_all();
+    env.wr(A_IRQ_ST, 32'h2);
+    // CLEAR_FAULTS in the same cycle as an event: the event becomes LOG[0].
+    env.wr(A_CTRL, C_CLEAR);
+    env.pulse_hard_fault(2);
+    env.cycles(2);
+    fork
+      env.wr(A_CTRL, C_CLEAR);
+      begin
+        env.cycles(1);
+        env.hard_fault = 1'b1;
+        env.cycles(2);
+        env.hard_fault = 1'b0;
+      end
+    join
+    env.cycles(6);
+    read_all();
+    env.rd(A_LOGSTAT, data);
+    env.end_test(1'b1);
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "power_up";
+    case (name)
+      "regs_reset": t_regs_reset();
+      "power_up": t_power_up();
+      "slots_shared": t_slots_shared();
+      "power_down": t_power_down();
+      "mute_lead": t_mute_lead();
+      "fault_timeout": t_fault_timeout();
+      "fault_pg_loss": t_fault_pg_loss();
+      "fault_hard": t_fault_hard();
+      "fault_interlock": t_fault_interlock();
+      "hold_states": t_hold_states();
+      "hold_faults": t_hold_faults();
+      "test_mode_hold": t_test_mode_hold();
+      "rail_requests": t_rail_requests();
+      "warm_reset": t_warm_reset();
+      "log_overflow": t_log_overflow();
+      "apb_random": env.t_apb_random();
+      "random": env.t_random();
+      default: begin
+        $display("FAIL tb_rs_unit.%s: unknown test", name);
+        $fatal(1);
+      end
+    endcase
+  end
+endmodule
