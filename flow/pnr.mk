@@ -113,7 +113,7 @@ pnr-sdf: pnr-tools
 	  if [ $$rc = 0 ] && grep -q '^PASS tb_gate_sdf.glitch' $$log \
 	      && grep -q '^TARGET pnr_sdf_runts count=0 ' $$log && ! grep -q FAIL $$log \
 	      && ! grep -Eqi 'error|sdf warning' $$log; then \
-	    echo "TARGET pnr_sdf_$$corner $$(grep -m1 '^TARGET' $$log) PASS"; \
+	    echo "TARGET pnr_sdf_$$corner $$(grep -m1 '^TARGET' $$log | cut -d' ' -f3-) PASS"; \
 	  else \
 	    echo "TARGET pnr_sdf_$$corner FAIL $$(grep -a -m1 -Ei 'FAIL|error|sdf warning' $$log)"; \
 	    status=1; fi; \
