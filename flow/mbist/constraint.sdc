@@ -10,8 +10,9 @@ create_clock -name sys_clk -period $sys_period [get_ports sys_clk]
 
 # The two clocks are unrelated. Every register path between them ends in the first stage of a
 # synchronizer (request and acknowledge toggles, the TAP-reset level), is vc_bus_sync data held
-# stable while its request crosses, or is the setup snapshot, taken while the setup update
-# stage is quasi-static (specification, Crossings).
+# stable while its request crosses, or is the setup hold register, loaded at a start and kept
+# until that start is acknowledged, so stable for the start toggle's crossing and more before
+# the sys_clk side samples it (specification, Crossings).
 set_clock_groups -name tck_sys_async -asynchronous \
   -group [get_clocks tck] -group [get_clocks sys_clk]
 
