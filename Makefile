@@ -216,8 +216,7 @@ coverage:
 -include formal/formal.mk
 -include mutants/mutants.mk
 -include flow/pnr.mk
--include flow/tap_link/timing.mk
--include flow/rail_seq/timing.mk
+-include flow/timing.mk
 
 # ----------------------------------------------------------------------
 clean:

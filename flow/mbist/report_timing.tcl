@@ -1,10 +1,13 @@
-# Timing report of a flow stage's database (before routing: placement parasitics estimated;
-# clocks ideal before clock-tree synthesis, propagated after it): worst setup and hold slack per corner and clock,
+# Timing report of a flow stage's database (placement parasitics estimated; clocks ideal before
+# clock-tree synthesis, propagated after it): worst setup and hold slack per corner and clock,
 # the worst paths, the unconstrained checks and the cell count. Run through the flow's "run"
-# target with REPORT_STAGE set to the stage's database name (for instance 3_place).
+# target with TIMING_STAGE set to the stage (for instance 4_cts). A negative slack or a clock with
+# no constrained path is TIMING-FAIL (before the clock tree, hold at the macro's pins is still to
+# be repaired, so the judged stage is 4_cts).
 source $::env(SCRIPTS_DIR)/load.tcl
 
-set stage $::env(REPORT_STAGE)
+set stage $::env(TIMING_STAGE)
+set failures 0
 load_design $stage.odb $stage.sdc
 # From clock-tree synthesis on the clock network is real: propagate it.
 if { [string index $stage 0] >= 4 } {
@@ -22,8 +25,10 @@ foreach corner {slow fast} {
       }
       if { $worst == "" } {
         puts "TIMING $stage $corner $clock $check no-constrained-path"
+        incr failures
         continue
       }
+      if { [$worst slack] < 0 } { incr failures }
       puts "TIMING $stage $corner $clock $check worst_slack_ns=[sta::format_time [$worst slack] 3]\
  endpoint=[get_full_name [$worst pin]]"
     }
@@ -40,3 +45,9 @@ foreach inst [$block getInsts] {
   if { [[$inst getMaster] getType] == "CORE" } { incr logic_cells }
 }
 puts "CELLS $stage logic_cells=$logic_cells instances=[llength [$block getInsts]]"
+if { $failures > 0 } {
+  puts "TIMING-FAIL $stage: $failures negative or unconstrained checks"
+  exit 1
+} else {
+  puts "TIMING-PASS $stage"
+}
