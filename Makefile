@@ -66,7 +66,8 @@ VL_TB_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique -
 # Elaboration parameter sets: the defaults and one narrow configuration.
 ELAB_SETS := default narrow
 ELAB_PARAMS_default :=
-ELAB_PARAMS_narrow := -G NUM_PINS=13 -G PINS_PER_CTRL=4 -G CMD_DEPTH=16 -G NUM_FIELDS=4
+ELAB_PARAMS_narrow := -G NUM_PINS=13 -G PINS_PER_CTRL=4 -G CMD_DEPTH=16 -G NUM_FIELDS=4 \
+  -G RST_CYCLES=3 -G CTRL_PRESET=1 -G IR_LEN=6
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-verible test test-long elab coverage coverage-report \
   clean
