@@ -241,6 +241,10 @@ vestige_clamp:
   missed.
 - **TRST* during an IC_RESET pulse** at the top lets the board model log any
   event, since TRST* hands the pins back to a core that is still in reset.
+- **Layout run and later flow edits.** `make pnr` ran on the release RTL
+  and flow settings; afterwards only the wording of its SDF result lines in
+  `flow/pnr.mk` changed, and it was not rerun for that. `make pnr` runs
+  outside CI.
 - **Gate-level constraints** set no driving cell or load on the ports; the
   20 ns bound on clock-crossing paths is the design's own choice.
 - **Modport lists** of the small interfaces sit on one line, as the format
