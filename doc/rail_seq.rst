@@ -216,6 +216,8 @@ each slot s with rails ``S = {r in P : RAIL_SLOT[r] = s}``:
 The edge that completes one slot begins the delay of the next. The rails S
 of a slot are fixed at the edge its delay begins (RAIL_SLOT written later
 applies to the slots after it); delays and timeouts are read at every edge.
+The walk goes on at the lowest slot that still holds a rail of P to enable,
+so a rail that RAIL_SLOT moves below the slot being walked is enabled next.
 After the last slot the state is ON and the tail runs. If P is empty, UP
 is not entered: the START edge makes the state ON directly (``up_done``
 strobes, the tail begins).
@@ -242,7 +244,9 @@ over S) and drop ``rail_en`` of S on one edge. The edge that drops the
 lowest slot ends the walk: state OFF (DOWN, ``down_done`` strobes) or FAULT
 (FAULT_DOWN). The rails to drop are the enabled ones at the edge the
 shutdown starts; with none, the walk ends at the edge the mute lead ends.
-Slot membership is read at the edge each slot's delay begins, as in UP.
+Slot membership is read at the edge each slot's delay begins, as in UP;
+the walk goes on at the highest slot that still holds a rail to drop, so a
+rail that RAIL_SLOT moves above the slot being walked is dropped next.
 
 So the mute is asserted at least ``MUTE_LEAD + 1`` cycles before any enable
 falls, on every path that drops a rail, and converter resets are asserted
@@ -261,13 +265,15 @@ logged once:
 
 At most one event is logged per edge, by priority: HARD_FAULT, then PG_LOSS
 of the lowest rail, then TIMEOUT. An event that loses the edge to a higher
-one is not logged and sets the overflow bit; the higher one is acted on.
+one is not logged and sets the overflow bit (at edge e + 1 for an event at
+edge e, with the log); the higher one is acted on.
 Each rail's PG_LOSS is one event; the TIMEOUTs of one edge are one event.
 
 A fault in UP or ON, a single-rail change included, starts FAULT_DOWN (over
 every enabled rail) at the edge it is seen. A fault seen during a full
 DOWN or FAULT_DOWN is logged only; the running shutdown continues, and a
-HARD_FAULT makes it run its waits through a hold from then on (see Hold).
+HARD_FAULT makes it run its waits through a hold from the edge after the
+fault (the fault's own edge is still held; see Hold).
 FAULT keeps every rail off until CLEAR_FAULTS, which returns to OFF; from
 OFF only START powers up again.
 
@@ -313,7 +319,8 @@ follows a drop included, wait until ON):
 - Rails to drop ``F = enabled & ~req``: as a shutdown limited to F: mute
   and the resets of every converter whose CONV_MAP meets F asserted, wait
   MUTE_LEAD, then F's slots in descending order with their delays. The
-  state is DOWN while it runs and then ON again.
+  state is DOWN while it runs and then ON again. ``down_done`` does not
+  strobe: it strobes only when a full DOWN ends in OFF.
 - Rails to raise ``R = req & ~enabled``: mute asserted at that edge (a
   requested rail is not good), then R's slots in ascending order as in
   power-up (delay, enable, power-good, timeout); state UP while it runs,
@@ -349,7 +356,8 @@ fault reads 0 at that edge), else dropped.
 The hard-fault input is the exception, safety before test: HARD_FAULT
 starts FAULT_DOWN even while held, and that shutdown runs its waits in
 hold. A HARD_FAULT during a full DOWN or FAULT_DOWN does the same for the
-running shutdown. Such a shutdown ends as usual (FAULT or OFF) and is then
+running shutdown from the edge after the fault (the fault's own edge is
+still held). Such a shutdown ends as usual (FAULT or OFF) and is then
 held again.
 
 ``HOLD_ON_TEST`` (CTRL bit 4, reset 1) makes ``sys_test_mode`` alone (test
@@ -406,7 +414,7 @@ offset         access  fields                                                   
 0x020          config  CONV_DELAY [23:0]                                          param
 0x040 + 4c     config  CONV_MAP[c] [N_RAILS-1:0]                                  all ones
 0x080 + 4i     RO      LOG[i]: [0] valid, [1] held, [2] acted, [5:3] cause,       0
-                       [10:8] rail, [23:16] sequence number
+                       [10:8] rail (0 for HARD_FAULT), [23:16] sequence number
 0x100 + 16r    config  RAIL_SLOT[r] [2:0]                                         r
 0x104 + 16r    config  RAIL_DELAY[r] [23:0]                                       param
 0x108 + 16r    config  RAIL_TIMEOUT[r] [23:0]                                     param
@@ -426,8 +434,9 @@ ignored; while held they wait.
 Fault log: entries in order of events, LOG[0] oldest; each event (TIMEOUT,
 PG_LOSS, HARD_FAULT) takes the next entry with the next sequence number
 (8 bits, wrapping); ``acted`` = it started a shutdown. When the log is
-full, further events are dropped and the overflow bit set; only a logged
-event takes a sequence number. An entry at or above the count reads 0.
+full, further events are dropped and the overflow bit set (at edge e + 1
+for an event at edge e, with the log); only a logged event takes a sequence
+number. An entry at or above the count reads 0.
 CLEAR_FAULTS empties the log and clears the overflow bit (the sequence
 number runs on) at its write edge, in every state, held or not: the log is
 no output of the sequencer. An event reported at that edge enters the
