@@ -508,8 +508,9 @@ edge that leaves Update-DR; nothing outside can tell it from the falling edge,
 and it puts the pointer's synchronous Test-Logic-Reset clear on the same edge
 kind), and at the falling edge: PROG_WE starts the write of one word (below)
 or sets ``addr_range``; FIELD_WE loads every field and ENTRY_PC. One scan
-writes at most one word; a scan that ends in Test-Logic-Reset never reaches
-Update-DR and writes nothing.
+writes at most one word; a scan cut short by TRST* (or POR) never reaches
+Update-DR and writes nothing (by TMS, every path out of Capture-DR or
+Shift-DR passes Update-DR).
 
 Fields, default chip map:
 
@@ -609,6 +610,11 @@ Life cycle (all at rising TCK edges):
   kept for reading. DONE, ERROR and ABORTED are kept until the next arm.
 - TRST* and POR reset the engine to IDLE with every status field zero,
   except ``rst_busy``, which reports a pulse that TRST* does not touch.
+  A DRIVE, SET_FIELD or PULSE_RESET lands at the falling edge after the
+  rising edge that executes it; a TRST* before that falling edge cancels the
+  effect: no update-flop write, no field write, no IC_RESET request. A
+  request made at an earlier falling edge stands (section
+  `IC_RESET pulse generator`_).
 
 The fetch is combinational from the store, so a command executes in the TCK
 period it is fetched in, and a taken branch costs nothing. A straight-line
@@ -699,14 +705,15 @@ IC_RESET pulse generator
     req_toggle ---> [vc_sync_2ff] ---> seen ---> edge? ---> counter = RST_CYCLES,
     (POR only)       sys_clk                                ic_reset_n = 0
          ^                                                      |
-         +---- ack <--[vc_sync_2ff, tck]---- ack toggle        v
+         +-- ack <-[vc_sync_2ff_arst, tck rise]- ack toggle    v
                      (one sys edge after the pulse starts)  RST_CYCLES clocks low
 
 - A request is the falling edge in Update-IR that makes IC_RESET current, or
   the falling edge after an engine PULSE_RESET. If no request is in flight
   (``req_toggle`` equals the synchronized acknowledge) the toggle flips at that
-  edge; otherwise the request is kept pending and sent the moment the
-  acknowledge returns. Two requests are never folded into a double toggle.
+  edge; otherwise the request is kept pending and sent at the first falling
+  edge after the acknowledge returns. Two requests are never folded into a
+  double toggle.
 - The sys side detects a change of the synchronized toggle, loads
   RST_CYCLES and holds ``ic_reset_n`` low, from a flop, for exactly
   RST_CYCLES sys_clk cycles. A request seen while a pulse runs reloads the
@@ -718,9 +725,10 @@ IC_RESET pulse generator
   TCK periods or more, longer than the acknowledge's round trip. A request
   kept pending is sent when the acknowledge returns and then takes the same
   three edges; while a pulse runs that costs nothing, but with RST_CYCLES
-  shorter than the round trip (about four sys_clk edges and three TCK falls)
-  two requests in quick succession give two pulses, the second later than
-  three edges after its request. The count assumes that the first
+  shorter than the round trip (four sys_clk edges, then two rising TCK edges
+  through the acknowledge synchronizer and the falling edge that sends the
+  kept request) two requests in quick succession give two pulses, the second
+  later than three edges after its request. The count assumes that the first
   synchronizer stage takes the new toggle at the first sys_clk edge after it;
   a toggle that lands inside that flop's setup/hold window may resolve to the
   old value and be taken one edge later (see Readings).
@@ -734,10 +742,11 @@ IC_RESET pulse generator
   TCK no later than the acknowledge and ``busy`` has no gap between the
   crossing and the pulse.
 - The acknowledge and pulse-running synchronizers into TCK
-  (vc_sync_2ff_arst) are reset asynchronously by POR to the values the sys
-  side resets to (acknowledge 0, ``ic_reset_n`` 1), so after POR ``busy``
-  (status bit ``rst_busy``) is 0 with TCK stopped. TRST*
-  does not reset them: it touches neither the request nor the pulse.
+  (vc_sync_2ff_arst) are clocked on rising TCK edges. They are reset
+  asynchronously by POR to the values the sys side resets to (acknowledge 0,
+  ``ic_reset_n`` 1), so after POR ``busy`` (status bit ``rst_busy``) is 0
+  with TCK stopped. TRST* does not reset them: it touches neither the
+  request nor the pulse.
 
 System-clock crossings
 ======================
@@ -848,7 +857,9 @@ HighZ                              none          cleared at the first falling ed
                                                  fall with Mode, two inputs of the pad-enable path
                                                  at once (unknown after POR until TCK runs, masked)
 ControlR update flops              ctrl_reset_n  the article's Figure 5 preset, from a flop
-engine control and status          tck_rst_n     TRST* aborts a program with TCK stopped
+engine control and status, the     tck_rst_n     TRST* aborts a program with TCK stopped and
+registered DRIVE, SET_FIELD and                  cancels an effect that has not yet landed
+PULSE_RESET
 INIT_DATA fields, ENTRY_PC,        tck_rst_n     TRST* and POR restore the reset configuration
 addr_range flag                                  with TCK stopped
 program write pending flags        tck_rst_n     TRST* cancels a write in progress: a loaded word
