@@ -116,7 +116,7 @@ synchronizer are reset by POR.
 | TRST* swept across the program write and the field crossing | 0.1 ns steps across each write edge and the field-sampling edge, with TCK running and stopped: every word is the old whole word, unloaded, or the new whole word; `sys_fields` only shows values the fields held and reaches the reset value by the 4th sys_clk edge | `make test` (`tb/unit/rdc`) |
 | line / branch coverage of vestige_clamp's RTL | 100% of 493 lines and 100% of 584 branches, 3 coverage-off regions (each with its reason), 40 cover points all hit | `make coverage-report` |
 | formal proofs | 48 properties proved (k-induction; PDR for the IC_RESET generator), among them the IC_RESET latency (low at the third sys_clk edge after the request at the latest), the pulse width (exactly RST_CYCLES, extended by a merged request, never cut), one input change per edge of the pad-enable path, and the field crossing at its full 64 bits | `make formal` |
-| planted faults | 30 of 30 killed, none waived (15 control, 15 datapath; three rows redrawn after the fixes), and the 5 passed-over lines proved equivalent | `make mutants` |
+| planted faults | 30 of 30 killed, none waived (15 control, 15 datapath; three rows redrawn after the fixes), and the 4 passed-over lines proved equivalent, and a planted non-equivalent change shown to fail the miter | `make mutants` |
 | lint, elaboration | clean (Verilator -Wall, slang, Verible format and lint) for every block; no latch, loop, undriven or multiply driven net at any elaborated parameter set | `make lint`, `make elab` |
 | layout on IHP SG13G2, TCK 25 MHz, sys_clk 50 MHz | every net routed, 0 router DRC violations; worst setup slack +3.47 ns (TCK, slow corner, `ext_tdi`), worst hold +0.107 ns (TCK, fast corner); sys_clk setup +11.43 ns, hold +0.125 ns; crossing paths within their 20 ns bound by 18.9 ns; 11,403 logic cells (68 `sg13g2_mux2_1`, 4 `sg13g2_nor2b_1` kept), 210,209 um^2 | `make pnr` |
 | gate-level tests | reset from X and the top-level sequence pass on the synthesized and on the routed netlist (Icarus, IHP cell models) | `make pnr` |
