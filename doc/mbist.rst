@@ -314,7 +314,7 @@ RUNBIST FSM (rising edges; ``sel_q`` is ``ext_select[0]`` one edge late)
   abort_ack_tck``, and the status copy shows the last start's acknowledge
   (``status_tck`` TAG ``== start_req``). After a completed run it is free;
   after an abort it is free once the sys_clk side has acknowledged both
-  requests and the status word of that acknowledge has crossed (about 8 TCK
+  requests and the status word of that acknowledge has crossed (about 7 TCK
   after the acceptance, which for a start queued behind a core run or
   stalled by a stopped sys_clk comes later), otherwise the start waits for a
   later Run-Test/Idle edge. The same edge loads the setup hold register
@@ -363,7 +363,11 @@ Capture-DR loads the setup update stage (readback) and the diagnosis (the
 TCK copy of the status and diagnosis of the last run of either source);
 Update-DR loads bits 160:0 into the setup update stage; bits from 161 up are
 read-only. The update stage is reset asynchronously by TRST* and POR to the
-reset values below, the default RUNBIST test.
+reset values below, the default RUNBIST test. Before the first run, STATUS
+reads ALGORITHM = 1 and every other field 0, and FF_EXPECTED, FF_READ and
+FAIL_MAP read 0: the sys_clk side's word after POR. Until that word has
+crossed (a few clocks of each domain after POR, with both clocks running)
+every bit from 161 up reads 0. TRST* changes none of them.
 
 =================  ==============  ======================  ================================
 bits               field           reset                   meaning
@@ -478,16 +482,35 @@ words): N = 6 x 10 x 1,024 + 7 x 1,024 = 68,608 accesses; done 68,616
 sys_clk cycles after acceptance, 1,372.32 us at 50 MHz. March C- alone on one
 background: 10,240 accesses, done at 10,248.
 
-Run-Test/Idle time: from the start edge, acceptance takes at most 4 sys_clk
-edges; the status synchronizer loads the final status at the next sys_clk
-edge and shows it in TCK 7 edges later (one more if a synchronizer stage
-resolves late), and the RUNBIST FSM copies it at the next edge: 8 TCK. When
-failures were recorded in the last cycles a transfer may still be in flight,
-adding up to 9 TCK. At TCK 25 MHz and sys_clk 50 MHz the default test needs
-at least ceil((4 + 68,616 + 1) x 20 ns / 40 ns) + 8 = 34,319 TCK in
-Run-Test/Idle (34,328 with late failures); testers should use 35,000 TCK (2 %
-for clock tolerance). In general: ceil((N + 13) x T_sys / T_tck) + 17 TCK
-covers every case.
+Run-Test/Idle time: rising TCK edges in Run-Test/Idle, the start edge
+first, up to the edge at which the RUNBIST FSM copies DONE (Capture-DR comes
+two edges after the last). The first edge of one clock after an event of
+the other comes at most one period later; a synchronizer whose first stage
+resolves late adds one edge of its clock (in brackets):
+
+- acceptance: the third sys_clk edge after the start edge (two synchronizer
+  edges, the accepting edge) [fourth];
+- done: N + 8 sys_clk edges after acceptance;
+- the status synchronizer takes the final word at the next sys_clk edge and
+  shows it at the sixth rising TCK edge after that (two synchronizer edges,
+  the take, three check edges) [seventh]; the RUNBIST FSM copies it at the
+  seventh [eighth];
+- late failures (failures recorded in the last cycles): a transfer taken as
+  late as the done edge may still be in flight. It is shown at its sixth
+  TCK edge [seventh], its acknowledge passes the sys_clk synchronizer in two
+  edges [three], and the final word is taken at the next sys_clk edge: up to
+  6 TCK + 2 sys_clk periods [7 + 3] later than without late failures.
+
+Summed, the copy comes at most (N + 12) x T_sys + 7 x T_tck after the start
+edge [(N + 13), 8], and (N + 14) x T_sys + 13 x T_tck with late failures
+[(N + 16), 15]; the count is 1 + that time in TCK periods, rounded down.
+At TCK 25 MHz and sys_clk 50 MHz the default test needs
+floor(68,620 x 20 ns / 40 ns) + 8 = 34,318 TCK [34,319] in Run-Test/Idle
+(``make test`` measures 34,318), and 34,325 [34,328] with late failures;
+testers should use 35,100 TCK (34,328 with a 2 % clock tolerance, rounded
+up). In general: floor((N + 16) x T_sys / T_tck) + 16 TCK covers every
+case, with N plus the pause cycles (B x (E - 1) x P x 256) when PAUSE is
+set.
 
 sys_clk side
 ============
@@ -523,8 +546,9 @@ Abort (TAP runs only: SOURCE = 1): an abort toggle or the TAP-reset level
 seen in CT_CHECK .. CT_RUN. ``run_if.stop`` is raised combinationally in the
 cycle it is seen, so no access is launched at the next edge (call it a; the
 last access was at L_e = a - 1 or none), and the FSM goes to CT_DRAIN at a
-and on as above: A_BIST_EN = 0 at a + 1, bist_active = 0 at a + 2, DONE with
-ABORTED = 1 at a + 4. From CT_CHECK the FSM goes straight to CT_FINISH.
+and on as above: ABORTED is 1 from edge a (with RUNNING still 1),
+A_BIST_EN = 0 at a + 1, bist_active = 0 at a + 2, DONE at a + 4. From
+CT_CHECK the FSM goes straight to CT_FINISH (ABORTED at a, DONE at a + 1).
 ``abort_ack`` toggles at the edge an abort toggle is seen, in any state.
 Core runs are aborted only by POR.
 
@@ -578,13 +602,15 @@ signal                           path                         why safe
 start_req, abort_req (TCK)       vc_sync_2ff in sys_clk       toggles; one change per request,
                                                               none before the previous ack
 start_ack, abort_ack (sys)       vc_sync_2ff_arst in TCK      toggles, POR reset both sides
-                                 (reset por_n)
+                                 (rising TCK edges, reset
+                                 por_n)
 TRST* AND POR level              vc_reset_sync in sys_clk     catches a TRST* pulse of any
                                  (catcher), then vc_sync_2ff  width, held two sys_clk edges past
                                                               its release
 status word and diagnosis        vc_bus_sync, sys_clk to      held stable while crossing; the
-                                 TCK (TCK side reset by a     whole word changes on one TCK edge,
-                                 TCK vc_reset_sync of POR)    words arrive in order
+                                 TCK (TCK side on rising      whole word changes on one TCK edge,
+                                 TCK edges, reset by a TCK    words arrive in order
+                                 vc_reset_sync of POR)
 setup hold register (TCK)        sampled at acceptance into   held stable from the start toggle
                                  ``cfg_q`` (sys_clk)          until after the acceptance: see
                                                               below

@@ -476,13 +476,14 @@ package vc_mbist_ref_pkg;
     return access_count(setup, words, width) + 3 + pause_cycles(setup, width) + 5;
   endfunction
 
-  // Minimum Run-Test/Idle TCK from the start edge (the specification's formula): the status
-  // crossing adds 8 TCK, 17 when failures were recorded in the last cycles of the run.
+  // Run-Test/Idle TCK from the start edge (the specification's Access counts and timing): the
+  // zero-delay count without late failures, floor((N + 12) x T_sys / T_tck) + 8, or the general
+  // count that covers late failures and late-resolving synchronizers, (N + 16) and + 16.
   function automatic longint unsigned rti_tck_needed(
       input longint unsigned accesses, input realtime sys_period_ns, input realtime tck_period_ns,
       input bit late_failures = 1'b1);
-    real cycles = real'(accesses + 13) * sys_period_ns / tck_period_ns;
-    return longint'($ceil(cycles)) + (late_failures ? 17 : 8);
+    real periods = real'(accesses + (late_failures ? 16 : 12)) * sys_period_ns / tck_period_ns;
+    return longint'($floor(periods)) + (late_failures ? 16 : 8);
   endfunction
 
 endpackage

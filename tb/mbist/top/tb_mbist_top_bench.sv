@@ -18,7 +18,7 @@ module tb_mbist_top_bench
   // The specification's figures for the default test at TCK 25 MHz and sys_clk 50 MHz.
   localparam longint unsigned SPEC_ACCESSES = 68608;
   localparam longint unsigned SPEC_DONE_CYCLES = 68616;
-  localparam longint unsigned SPEC_RTI_TCK = 34319;
+  localparam longint unsigned SPEC_RTI_TCK = 34318;
 
   vc_mbist_top_harness #(.RUNBIST_CLASS(RUNBIST_CLASS)) h ();
 
