@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 // Bound checker of vc_prog_store: a word read as valid, on the fetch or the readback port, equals
-// one of the last two whole words the write port presented for its address since POR (the last
-// write, or the one before it when that write was cut), and nothing reads valid before a write.
+// the word of the last write to its address since POR that TRST* did not cut at its first edge
+// (a cut there leaves the old word), and nothing reads valid before a write.
 module vc_prog_store_checker
   import vc_pkg::*;
 #(
@@ -10,6 +10,7 @@ module vc_prog_store_checker
     parameter bit PROBE = 1'b0
 ) (
     input logic                   tck,
+    input logic                   tck_rst_n,
     input logic                   por_n,
     input logic                   wr_en,
     input logic [       PC_W-1:0] wr_addr,
@@ -46,32 +47,60 @@ module vc_prog_store_checker
     end
   endfunction
 
-  // Per word: how many whole writes were seen since POR (0, 1, 2 = two or more) and the last two.
-  bit                      armed = 1'b0;
-  int unsigned             writes_seen  [CMD_DEPTH];
-  logic        [CMD_W-1:0] last_word    [CMD_DEPTH];
-  logic        [CMD_W-1:0] earlier_word [CMD_DEPTH];
+  // Per word: whether a write since POR may have loaded it, and the one word it can then hold.
+  // A write clears the valid bit at its first edge and sets it two edges later with the new word;
+  // TRST* at any later point leaves the word unloaded or the new word, and only a TRST* at the
+  // first edge itself can leave the old word loaded (specification, INIT_DATA register, three-edge
+  // write). So each write not cut at its first edge replaces the one word a valid read may show,
+  // however many cut writes came before it.
+  bit               armed = 1'b0;
+  bit               written      [CMD_DEPTH];
+  logic [CMD_W-1:0] expected_word[CMD_DEPTH];
 
   always @(negedge por_n) begin
     armed = 1'b1;
-    for (int unsigned index = 0; index < CMD_DEPTH; index++) writes_seen[index] = 0;
+    for (int unsigned index = 0; index < CMD_DEPTH; index++) written[index] = 1'b0;
+  end
+
+  // The write taken in the current time step, with what it replaced: a TRST* that falls later in
+  // the same time step cut it at its first edge, and the old word comes back.
+  realtime                     write_time = -1.0;
+  int unsigned                 write_address = 0;
+  bit                          replaced_written = 1'b0;
+  logic            [CMD_W-1:0] replaced_word;
+  realtime                     tck_rst_fall = -1.0;
+  longint unsigned             writes_cut = 0;
+
+  always @(negedge tck_rst_n) begin
+    tck_rst_fall = $realtime;
+    if (armed && por_n === 1'b1 && write_time == $realtime) begin
+      written[write_address] = replaced_written;
+      expected_word[write_address] = replaced_word;
+      writes_cut++;
+    end
   end
 
   // The write port as the falling edge samples it (active region, before any flop moves).
   longint unsigned writes_checked = 0;
   always @(negedge tck) begin
     if (armed && por_n === 1'b1 && wr_en === 1'b1 && int'(wr_addr) < int'(CMD_DEPTH)) begin
-      earlier_word[wr_addr] = last_word[wr_addr];
-      last_word[wr_addr] = wr_word;
-      if (writes_seen[wr_addr] < 2) writes_seen[wr_addr]++;
       writes_checked++;
+      if (tck_rst_n !== 1'b1 || tck_rst_fall == $realtime) begin
+        writes_cut++;
+      end else begin
+        write_time = $realtime;
+        write_address = int'(wr_addr);
+        replaced_written = written[write_address];
+        replaced_word = expected_word[write_address];
+        written[write_address] = 1'b1;
+        expected_word[write_address] = wr_word;
+      end
     end
   end
 
   function automatic bit written_whole(input int unsigned address, input logic [CMD_W-1:0] word);
-    if (address >= CMD_DEPTH || writes_seen[address] == 0) return 1'b0;
-    if (word === last_word[address]) return 1'b1;
-    return writes_seen[address] >= 2 && word === earlier_word[address];
+    if (address >= CMD_DEPTH || !written[address]) return 1'b0;
+    return word === expected_word[address];
   endfunction
 
   // Reads are combinational: checked at every change of either port, so also with TCK stopped.
@@ -116,8 +145,9 @@ module vc_prog_store_checker
   end
 
   final begin
-    $display("CHECKER vc_prog_store_checker %m: %0d writes, %0d valid reads checked",
-             writes_checked, valid_reads_checked);
+    $write("CHECKER vc_prog_store_checker %m: %0d writes, %0d of them cut at their first edge, ",
+           writes_checked, writes_cut);
+    $display("%0d valid reads checked", valid_reads_checked);
   end
 
 endmodule
@@ -126,6 +156,7 @@ bind vc_prog_store vc_prog_store_checker #(
     .CMD_DEPTH(CMD_DEPTH)
 ) u_vc_prog_store_checker (
     .tck        (tck),
+    .tck_rst_n  (tck_rst_n),
     .por_n      (por_n),
     .wr_en      (wr_en),
     .wr_addr    (wr_addr),
