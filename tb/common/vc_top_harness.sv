@@ -24,6 +24,10 @@ module vc_top_harness
   //   h.por_pulse(low_ns = 100)         POR low, then two sys_clk edges for the reset synchronizer
   //   h.sys_period                      realtime, ns, default 20.0; h.shift_sys_phase(ns) stretches
   //                                     one low phase (glitch-free)
+  //   h.stop_sys_clk(duration_ns)       holds sys_clk low for duration_ns from its next falling edge,
+  //                                     then resumes (glitch-free); returns at once, fails if a stop
+  //                                     is pending or running; h.sys_stopped is 1 during the stop,
+  //                                     which the watchdog counts as the sys_clk cycles it lasted
   //   h.sys_cycles                      rising sys_clk edges since time 0
   //   system logic: h.system_running() (regulator on, amplifier unmuted, converter out of reset,
   //                 other pins 0, every group driving), h.system_in_reset() (core drivers off),
@@ -177,7 +181,8 @@ module vc_top_harness
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Test bookkeeping and the cycle watchdog (sys_clk always runs, so it catches any hang)
+  // Test bookkeeping and the cycle watchdog (sys_clk runs except in a stop of bounded length,
+  // which the watchdog counts too, so it catches any hang)
   // ---------------------------------------------------------------------------------------------
   string           tb_name = "tb";
   string           test_name = "none";
@@ -200,6 +205,8 @@ module vc_top_harness
   // ---------------------------------------------------------------------------------------------
   realtime sys_period = 20.0;
   realtime sys_phase_stretch = 0.0;
+  realtime sys_stop_ns = 0.0;
+  bit      sys_stopped = 1'b0;
 
   initial begin
     sys_clk = 1'b0;
@@ -210,6 +217,14 @@ module vc_top_harness
       if (sys_clk == 1'b0 && sys_phase_stretch > 0.0) begin
         #(sys_phase_stretch);
         sys_phase_stretch = 0.0;
+      end
+      // A stop only lengthens a low phase, so the clock never shows a short pulse.
+      if (sys_clk == 1'b0 && sys_stop_ns > 0.0) begin
+        sys_stopped = 1'b1;
+        #(sys_stop_ns);
+        count_stop(sys_stop_ns);
+        sys_stop_ns = 0.0;
+        sys_stopped = 1'b0;
       end
     end
   end
@@ -226,6 +241,22 @@ module vc_top_harness
   task automatic shift_sys_phase(input realtime stretch_ns);
     sys_phase_stretch = stretch_ns;
   endtask
+
+  function automatic void stop_sys_clk(input realtime duration_ns);
+    if (sys_stopped || sys_stop_ns > 0.0)
+      fail("sys_clk stop requested while one is pending or running");
+    if (duration_ns <= 0.0) fail($sformatf("sys_clk stop of %0.3f ns", duration_ns));
+    sys_stop_ns = duration_ns;
+  endfunction
+
+  // The cycles a stop replaced count towards the watchdog, so a stop cannot hide a hang.
+  function automatic void count_stop(input realtime duration_ns);
+    if (watchdog_armed) begin
+      watchdog_count += longint'($floor(duration_ns / sys_period));
+      if (watchdog_count > watchdog_limit)
+        fail($sformatf("watchdog: %0d sys_clk cycles exceeded (sys_clk stopped)", watchdog_limit));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // POR

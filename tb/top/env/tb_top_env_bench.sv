@@ -1,8 +1,8 @@
 `timescale 1ns / 1ps
 // Top-level environment tests of vestige-clamp through its flat ports at the parameter set CFG:
-// smoke scans, the board model's log, and random runs on fixed seeds, all checked by the
-// reference-model scoreboard. +TEST=<name> runs one test; +TEST=all runs the directed ones.
-// Instantiated by tb_top_env (defaults) and tb_top_env_p2 (the narrow set).
+// smoke scans, the board model's log, the field crossing under long word flights, and random runs
+// on fixed seeds, all checked by the reference-model scoreboard. +TEST=<name> runs one test;
+// +TEST=all runs the smoke and board tests. Instantiated by tb_top_env and tb_top_env_p2.
 module tb_top_env_bench
   import vc_pkg::*;
   import vc_ref_tap_pkg::*;
@@ -805,6 +805,284 @@ module tb_top_env_bench
              sb.compares, sb.fall_compares);
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Field crossing with words in flight for hundreds of field values: a loop of SET_FIELDs that
+  // changes the fields at nearly every TCK, sys_clk slow or stopped while a word crosses
+  // (specification, System-clock crossings; commands and timing from INIT_RUN engine)
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned FIELDS_W = NUM_FIELDS * FIELD_W;
+  localparam int unsigned LOOP_SET_FIELDS = 20;
+  localparam int unsigned LOOP_WORDS = LOOP_SET_FIELDS + 2;
+  localparam int unsigned LOOP_BRANCH_PIN = 0;
+  // The source samples the returned acknowledge at the third rising TCK edge after the word is
+  // shown (two synchronizer edges), and that edge may load the next word.
+  localparam int unsigned ACK_SAMPLE_RISE = 3;
+  // A word in flight while more field values than this pass is what a fixed look-back of that
+  // many values misses; each test must produce one.
+  localparam int unsigned LONG_FLIGHT_CHANGES = 64;
+  localparam int unsigned MIN_PRESENTATIONS = 20;
+  // Crossing latency bound (System-clock crossings, Latency) is 12 sys_clk edges plus 3 rising TCK
+  // edges; the settle wait after the program stops covers it with margin.
+  localparam int unsigned SETTLE_SYS_EDGES = 20;
+  localparam int unsigned SETTLE_TCK = 10;
+  // fields_fast: TCK 50 MHz, sys_clk 1 MHz.
+  localparam realtime FAST_TCK_NS = 20.0;
+  localparam realtime SLOW_SYS_NS = 1000.0;
+  localparam int unsigned FAST_RUN_SYS_CYCLES = 400;
+  // fields_sys_stop: default clocks, sys_clk stopped for 100 TCK right after a word is loaded.
+  localparam int unsigned STOP_TCK = 100;
+  localparam int unsigned STOP_COUNT = 6;
+  localparam int unsigned STOP_EVERY_LOADS = 5;
+  localparam int unsigned STOP_RUN_TAIL_TCK = 200;
+  localparam int unsigned STOP_RUN_MAX_TCK = 20_000;
+
+  // Command words as the INIT_RUN engine's command table gives them, opcode in [15:13].
+  function automatic logic [CMD_W-1:0] spec_set_field(input int unsigned field,
+                                                      input logic [7:0] value);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[15:13] = 3'b001;
+    word[12:9] = 4'(field);
+    word[7:0] = value;
+    return word;
+  endfunction
+
+  function automatic logic [CMD_W-1:0] spec_branch(input int unsigned pin, input logic expected,
+                                                   input int unsigned target);
+    logic [CMD_W-1:0] word;
+    word = '0;
+    word[15:13] = 3'b100;
+    word[12:7] = 6'(pin);
+    word[6] = expected;
+    word[5:0] = 6'(target);
+    return word;
+  endfunction
+
+  // The crossing's source side and its acknowledge as the specification gives them: with no
+  // transfer in flight, a rising TCK edge that finds the fields differing from the hold register
+  // loads them and starts a transfer; the transfer ends with that whole word on sys_fields.
+  bit                             cross_active = 1'b0;
+  logic            [FIELDS_W-1:0] cross_hold;
+  logic            [FIELDS_W-1:0] cross_fields_seen;
+  bit                             cross_in_flight = 1'b0;
+  bit                             cross_presented = 1'b0;
+  int unsigned                    cross_ack_rises = 0;
+  longint unsigned                cross_rises = 0;
+  longint unsigned                cross_field_changes = 0;
+  longint unsigned                cross_changes_at_load = 0;
+  longint unsigned                cross_load_rise = 0;
+  int unsigned                    cross_loads = 0;
+  int unsigned                    cross_presentations = 0;
+  longint unsigned                cross_longest_flight = 0;
+  int unsigned                    cross_stops = 0;
+  int unsigned                    cross_stops_in_flight = 0;
+
+  // Starts with the crossing idle: the fields have not changed since they reached sys_fields.
+  function automatic void cross_start(input logic [FIELDS_W-1:0] fields);
+    cross_hold = fields;
+    cross_fields_seen = fields;
+    cross_in_flight = 1'b0;
+    cross_presented = 1'b0;
+    cross_active = 1'b1;
+  endfunction
+
+  function automatic void cross_rise(input logic [FIELDS_W-1:0] fields);
+    cross_rises++;
+    if (fields !== cross_fields_seen) begin
+      cross_field_changes++;
+      cross_fields_seen = fields;
+    end
+    if (cross_in_flight && cross_presented) begin
+      cross_ack_rises++;
+      if (cross_ack_rises == ACK_SAMPLE_RISE) cross_in_flight = 1'b0;
+    end
+    if (!cross_in_flight && fields !== cross_hold) begin
+      cross_hold = fields;
+      cross_in_flight = 1'b1;
+      cross_presented = 1'b0;
+      cross_ack_rises = 0;
+      cross_loads++;
+      cross_changes_at_load = cross_field_changes;
+      cross_load_rise = cross_rises;
+    end
+  endfunction
+
+  // Empty when sys_fields shows the word in flight, else what is wrong.
+  function automatic string cross_present(input logic [FIELDS_W-1:0] value);
+    longint unsigned flight;
+    if (!cross_in_flight || cross_presented)
+      return $sformatf("sys_fields changed to %h with no word in flight", value);
+    if (value !== cross_hold)
+      return $sformatf(
+          "sys_fields changed to %h, the word in flight is %h (loaded at rise %0d of the run)",
+          value,
+          cross_hold,
+          cross_load_rise
+      );
+    cross_presented = 1'b1;
+    cross_presentations++;
+    flight = cross_field_changes - cross_changes_at_load;
+    if (flight > cross_longest_flight) cross_longest_flight = flight;
+    return "";
+  endfunction
+
+  function automatic bit cross_transfer_open();
+    return cross_in_flight && !cross_presented;
+  endfunction
+
+  always @(posedge h.bfm.tck) begin
+    if (cross_active) cross_rise(sb.model.field_vector() [FIELDS_W-1:0]);
+  end
+
+  always @(h.sys_fields) begin
+    string problem;
+    if (cross_active) begin
+      problem = cross_present(h.sys_fields);
+      if (problem != "") h.fail(problem);
+    end
+  end
+
+  always @(posedge h.sys_stopped) begin
+    if (cross_active) begin
+      cross_stops++;
+      if (cross_transfer_open()) cross_stops_in_flight++;
+    end
+  end
+
+  // INIT_SETUP loads the loop: LOOP_SET_FIELDS SET_FIELDs of random legal fields and values, then
+  // two BRANCHes on one pin with both expected levels, so the one that matches jumps back to 0.
+  // The clamped pins are preloaded with the levels the system drives, so the board sees nothing.
+  task automatic load_field_loop();
+    logic [INIT_DATA_LEN_MAX-1:0] captured;
+    logic [NUM_GROUPS-1:0] all_on;
+    logic [CMD_W-1:0] word;
+    h.check(CMD_DEPTH >= LOOP_WORDS, $sformatf(
+            "the loop needs %0d program words, the store has %0d", LOOP_WORDS, CMD_DEPTH));
+    all_on = '1;
+    h.load_ir(op(INSTR_SAMPLE_PRELOAD));
+    bsr_drive(board_pins(1'b1, 1'b0, 1'b1), all_on);
+    h.pad_override_en[LOOP_BRANCH_PIN] = 1'b1;
+    h.pad_override[LOOP_BRANCH_PIN] = 1'($urandom);
+    h.load_ir(op(INSTR_INIT_SETUP));
+    for (int unsigned address = 0; address < LOOP_WORDS; address++) begin
+      if (address < LOOP_SET_FIELDS)
+        word = spec_set_field($urandom_range(0, NUM_FIELDS - 1), 8'($urandom));
+      else word = spec_branch(LOOP_BRANCH_PIN, 1'(address - LOOP_SET_FIELDS), 0);
+      h.init_data_scan(1'b0, 1'b1, PROG_ADDR_W'(address), word, '0, '0, captured);
+    end
+    // ENTRY_PC 0, the fields rewritten with the values they hold.
+    h.init_data_scan(1'b1, 1'b0, '0, '0, '0, sb.model.field_vector() [FIELDS_W-1:0], captured);
+    $display("%s: TCK %0.1f ns, sys_clk %0.1f ns, loop of %0d SET_FIELDs, pin %0d at %b", TB,
+             h.bfm.tck_period, h.sys_period, LOOP_SET_FIELDS, LOOP_BRANCH_PIN,
+             h.pad_override[LOOP_BRANCH_PIN]);
+  endtask
+
+  // Arms the loop under the crossing model; sys_fields must already show the fields.
+  task automatic start_field_loop();
+    h.check(h.sys_fields === sb.model.field_vector() [FIELDS_W-1:0], $sformatf(
+            "sys_fields %h before the run, model %h",
+            h.sys_fields,
+            sb.model.field_vector() [FIELDS_W-1:0]
+            ));
+    cross_start(sb.model.field_vector() [FIELDS_W-1:0]);
+    h.load_ir(op(INSTR_INIT_RUN));
+  endtask
+
+  // Another instruction aborts the loop; with TCK running in Run-Test/Idle the last value crosses,
+  // and sys_fields must then equal the model's fields.
+  task automatic stop_field_loop();
+    int unsigned settle_ticks;
+    h.check(engine_running(), "the loop program is no longer running");
+    h.load_ir(OP_BYPASS_PATTERN);
+    h.check(sb.model.eng.state == ENG_ABORTED, $sformatf(
+            "engine %s after the abort, expected ENG_ABORTED", sb.model.eng.state.name()));
+    settle_ticks = int'(SETTLE_SYS_EDGES * h.sys_period / h.bfm.tck_period) + SETTLE_TCK;
+    h.bfm.run_idle(settle_ticks);
+    h.check(!cross_transfer_open(), "a word is still in flight after the settle time");
+    h.check(h.sys_fields === sb.model.field_vector() [FIELDS_W-1:0], $sformatf(
+            "sys_fields %h after the settle time, model %h",
+            h.sys_fields,
+            sb.model.field_vector() [FIELDS_W-1:0]
+            ));
+    cross_active = 1'b0;
+    $display("%s: %0d TCK rises in the run, %0d field changes, %0d words loaded, %0d shown,", TB,
+             cross_rises, cross_field_changes, cross_loads, cross_presentations);
+    $display("%s: longest flight %0d field changes, %0d sys_clk stops (%0d with a word in flight)",
+             TB, cross_longest_flight, cross_stops, cross_stops_in_flight);
+    h.check(cross_presentations >= MIN_PRESENTATIONS, $sformatf(
+            "%0d words shown on sys_fields, expected at least %0d",
+            cross_presentations,
+            MIN_PRESENTATIONS
+            ));
+    h.check(
+        cross_field_changes * 2 >= cross_rises, $sformatf(
+        "%0d field changes in %0d TCK, expected one at most edges", cross_field_changes, cross_rises
+        ));
+    h.check(cross_longest_flight > longint'(LONG_FLIGHT_CHANGES), $sformatf(
+            "longest flight %0d field changes, expected more than %0d",
+            cross_longest_flight,
+            LONG_FLIGHT_CHANGES
+            ));
+  endtask
+
+  // Edges of the two clocks never meet: TCK starts off the sys_clk grid and each stop lasts whole
+  // periods of both clocks.
+  task automatic t_fields_fast();
+    h.begin_test(TB, "fields_fast", 5_000);
+    h.bfm.tck_period = FAST_TCK_NS;
+    h.sys_period = SLOW_SYS_NS;
+    settle_after_reset();
+    sb.start();
+    h.bfm.reset_tms();
+    load_field_loop();
+    start_field_loop();
+    h.bfm.run_idle(int'(FAST_RUN_SYS_CYCLES * SLOW_SYS_NS / FAST_TCK_NS));
+    stop_field_loop();
+    finish_test();
+  endtask
+
+  task automatic t_fields_sys_stop();
+    int unsigned ticks;
+    int unsigned loads_before;
+    int unsigned stops_requested;
+    int unsigned next_stop_load;
+    int unsigned tail;
+    h.begin_test(TB, "fields_sys_stop", 100_000);
+    settle_after_reset();
+    sb.start();
+    h.bfm.reset_tms();
+    load_field_loop();
+    start_field_loop();
+    ticks = 0;
+    stops_requested = 0;
+    next_stop_load = 1;
+    tail = 0;
+    // Stop right after the rising edge that loaded a word: the first word of the run, then every
+    // STOP_EVERY_LOADS-th, each at another point of the loop.
+    while (stops_requested < STOP_COUNT || h.sys_stopped || tail < STOP_RUN_TAIL_TCK) begin
+      h.check(ticks < STOP_RUN_MAX_TCK, $sformatf(
+              "%0d stops of %0d requested after %0d TCK", stops_requested, STOP_COUNT, ticks));
+      loads_before = cross_loads;
+      h.bfm.tick(1'b0, 1'b0);
+      ticks++;
+      if (stops_requested == STOP_COUNT && !h.sys_stopped) tail++;
+      if (stops_requested < STOP_COUNT && cross_loads != loads_before &&
+          cross_loads >= next_stop_load) begin
+        h.stop_sys_clk(STOP_TCK * h.bfm.tck_period);
+        stops_requested++;
+        next_stop_load = cross_loads + STOP_EVERY_LOADS;
+      end
+    end
+    h.check(cross_stops == STOP_COUNT && cross_stops_in_flight == STOP_COUNT, $sformatf(
+            "%0d sys_clk stops, %0d with a word in flight, expected %0d",
+            cross_stops,
+            cross_stops_in_flight,
+            STOP_COUNT
+            ));
+    stop_field_loop();
+    finish_test();
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "all";
@@ -814,6 +1092,8 @@ module tb_top_env_bench
       "board": t_board();
       "random": t_random("random", RANDOM_OPS);
       "random_long": t_random("random_long", RANDOM_LONG_OPS);
+      "fields_fast": t_fields_fast();
+      "fields_sys_stop": t_fields_sys_stop();
       "all": begin
         t_idcode_trst();
         t_bypass();
