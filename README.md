@@ -159,6 +159,12 @@ vestige_clamp:
   and is marked known-fail. The three-edge target holds for every Update-IR
   of IC_RESET, which always finds no request in flight (specification,
   IC_RESET pulse generator).
+- **IC_RESET latency at a slow sys_clk.** That every Update-IR of IC_RESET
+  finds no request in flight rests on two of them being ten TCK periods or
+  more apart, longer than the acknowledge's round trip at the stated clocks;
+  with sys_clk slower than about half of TCK the Update-IR's request can
+  find one in flight, waits for it and is later than three edges
+  (specification, IC_RESET pulse generator; found by reading).
 - **IC_RESET latency in silicon.** The three-edge bound is what simulation
   measures and what `make formal` proves in the zero-delay model. A request
   toggle inside the first synchronizer flop's setup/hold window may resolve
@@ -228,9 +234,17 @@ vestige_clamp:
   engine checker properties, vc_top_checker's HighZ and preset rules,
   vc_prog_store_checker's fetch-port assertions, vc_sys_fields_checker's
   sys_clk-edge assertion and the newer vc_bus_sync_checker assertions.
-  vc_prog_store_checker accepts either of the last two words written to an
-  address (a cut write may leave the old one); vc_sys_fields_checker looks
-  back over the last 64 field values.
+- **Slack left in the crossing and store checkers.** vc_sys_fields_checker
+  and the scoreboard's field copy do not see the handshake: they take
+  sys_fields values in the order the fields held them, with no bound on how
+  many pass while a word crosses, and until the next acknowledged word they
+  also accept a value sampled while a word was in flight. The
+  `tb_top_env fields_fast` and `fields_sys_stop` tests carry their own exact
+  model of the source side; a fixed window of 65,536 values would also pass
+  them, since the loop's field values repeat. vc_prog_store_checker does not
+  follow a word left unloaded by a later cut write. The bus synchronizer
+  unit bench's model (`tb/unit/sys_sync`) keeps its history across a POR, so
+  after one it would accept a word from before it again (found by reading).
 - **Random environment limits.** The board log may hold any entry (the pads
   are compared with the model instead); IC_RESET latency is checked for
   isolated requests only; BRANCH reads pins held by the pad override; the
@@ -302,6 +316,12 @@ vc_mbist:
   the edge of an abort, clock ratios other than 2:1 and 5:1; the benches
   drive the block's flat ports, no unit is tested alone; of the bound
   checkers' properties 5 of 13 were seen to fire on a broken copy.
+- **Slow sys_clk in the benches.** At sys_clk 1 or 2 MHz the harness
+  monitor takes the DONE of an aborted pending start for the next run's
+  (`tb_mbist_stale stale_tag` then fails), and several directed waits are
+  sized for the benches' own clocks; the Run-Test/Idle count with late
+  failures (specification, Access counts and timing) was checked from 25/50
+  to 50/0.5 MHz by a probe bench outside the suite, not by a listed test.
 - **Lint stub** for the SRAM macro covers 1,024 x 32 only.
 
 vc_tap_link:
@@ -348,4 +368,10 @@ vc_rail_seq:
   defaults with short reset values; the APB checker's "PENABLE without
   PSEL" and "PENABLE without a setup phase" were not seen to fire; the
   integration file list repeats rtl/rail_seq/files.f by hand.
+- **RAIL_SLOT moved during a walk.** The reference model's up walk looks
+  only above the slot just walked, and `vc_rs_seq_checker` judges a
+  shutdown's order by RAIL_SLOT as it reads when an enable falls; both
+  disagree with the RTL and the specification (the walk goes on at the
+  lowest, or highest, slot still to walk). No test writes RAIL_SLOT during a
+  walk, so none fails (found by reading).
 
