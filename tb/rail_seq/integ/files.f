@@ -12,6 +12,7 @@ tb/checkers/vc_engine_checker.sv
 tb/checkers/vc_pad_fn_checker.sv
 tb/checkers/vc_prog_store_checker.sv
 tb/checkers/vc_rstgen_checker.sv
+tb/checkers/vc_field_order_pkg.sv
 tb/checkers/vc_sys_fields_checker.sv
 tb/checkers/vc_tap_checker.sv
 tb/checkers/vc_top_checker.sv

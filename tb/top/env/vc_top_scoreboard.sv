@@ -493,94 +493,33 @@ module vc_top_scoreboard
     endfunction
   endclass
 
-  // The model's field vector, and the values sys_fields may still show, oldest first: the head is
-  // the value the last sys_fields change matched (the reset value after POR), then the values the
-  // vector took since, TRST* resets marked. The crossing shows whole values in the order the
-  // fields took them, with no bound on how many pass while one word crosses (specification,
-  // System-clock crossings), so a sys_fields change must match an entry from the head on, and the
-  // earliest match becomes the head.
-  typedef struct {
-    logic [NUM_FIELDS*FIELD_W-1:0] value;
-    realtime                       noted_ns;
-    bit                            from_reset;
-  } field_entry_t;
-
+  // The model's field vector, and the values sys_fields may still show (vc_field_order_pkg): the
+  // values the vector took, TRST* resets marked. The crossing shows whole values in the order the
+  // fields took them, with no bound on how many pass while one word crosses.
   class field_copy;
     logic [NUM_FIELDS*FIELD_W-1:0] seen;
-    field_entry_t pending[$];
+    vc_field_order_pkg::vc_field_order #(NUM_FIELDS * FIELD_W) order = new();
     bit overflow = 1'b0;
     longint unsigned change_edge;
     longint unsigned change_tck;
-    function void push(input logic [NUM_FIELDS*FIELD_W-1:0] value, input bit from_reset);
-      field_entry_t entry;
-      if (pending.size() > 0 && pending[$].value === value) begin
-        if (from_reset) begin
-          entry = pending.pop_back();
-          entry.from_reset = 1'b1;
-          pending.push_back(entry);
-        end
-        return;
-      end
-      if (pending.size() >= FIELD_PENDING_LIMIT) begin
-        overflow = 1'b1;
-        return;
-      end
-      entry.value = value;
-      entry.noted_ns = $realtime;
-      entry.from_reset = from_reset;
-      pending.push_back(entry);
-    endfunction
     function void note(input logic [NUM_FIELDS*FIELD_W-1:0] value,
                        input longint unsigned edge_count, input longint unsigned tck_count);
       if (value != seen) begin
         seen = value;
         change_edge = edge_count;
         change_tck = tck_count;
-        push(value, 1'b0);
+        if (!order.note(value, 1'b0, $realtime)) overflow = 1'b1;
       end
     endfunction
     // TRST*: the vector's reset value is one the source's hold register takes.
     function void mark_reset(input logic [NUM_FIELDS*FIELD_W-1:0] reset_value);
-      push(reset_value, 1'b1);
+      if (!order.note(reset_value, 1'b1, $realtime)) overflow = 1'b1;
     endfunction
-    // POR: no word from before it can cross, the queue starts at the reset value.
+    // POR: no word from before it can cross.
     function void restart(input logic [NUM_FIELDS*FIELD_W-1:0] reset_value);
-      pending.delete();
-      push(reset_value, 1'b1);
-    endfunction
-    // Takes value, shown at shown_ns, as the next sys_fields value: 1 if it matches an entry from
-    // the head on. A word other than the reset value comes with its acknowledge, after which the
-    // source loads its next word at a rising TCK edge after shown_ns: from then on only the
-    // vector's value at shown_ns, later values and marked resets can show. The reset value can
-    // come from the source-reset path with a request still pending, which may show a word loaded
-    // before it, so it prunes nothing.
-    function bit take(input logic [NUM_FIELDS*FIELD_W-1:0] value, input realtime shown_ns,
-                      input bit acknowledged);
-      field_entry_t kept[$];
-      int current_at_shown;
-      current_at_shown = -1;
-      foreach (pending[index]) if (pending[index].noted_ns < shown_ns) current_at_shown = index;
-      for (int match = 0; match < pending.size(); match++) begin
-        if (pending[match].value === value) begin
-          kept.push_back(pending[match]);
-          for (int index = match + 1; index < pending.size(); index++) begin
-            if (!acknowledged || pending[index].from_reset || pending[index].noted_ns >= shown_ns
-                || index == current_at_shown)
-              kept.push_back(pending[index]);
-          end
-          pending = kept;
-          return 1'b1;
-        end
-      end
-      return 1'b0;
+      if (!order.restart(reset_value, $realtime)) overflow = 1'b1;
     endfunction
   endclass
-
-  // The queue holds the values the vector took since the last word shown: it grows by the TCK to
-  // sys_clk ratio times the crossing latency, or by the TCK edges of a sys_clk stop, a few
-  // thousand entries at most in the benches. This many means the check cannot go on within its
-  // memory.
-  localparam int unsigned FIELD_PENDING_LIMIT = 1 << 20;
 
   level_copy                                persist_copy = new();
   level_copy                                mode_copy = new();
@@ -596,8 +535,10 @@ module vc_top_scoreboard
     mode_copy.note(model.pins.mode, sys_level_edges);
     fields_copy.note(model.field_vector() [NUM_FIELDS*FIELD_W-1:0], sys_level_edges, tck_rises);
     if (fields_copy.overflow)
-      fail($sformatf(
-           "check cannot run: %0d field values wait for sys_fields", fields_copy.pending.size()));
+      fail(
+          $sformatf(
+          "check cannot run: %0d field values wait for sys_fields", fields_copy.order.pending.size()
+          ));
   endfunction
 
   function automatic void restart_field_copy();
@@ -607,8 +548,10 @@ module vc_top_scoreboard
   function automatic void mark_field_reset();
     fields_copy.mark_reset(model.field_vector() [NUM_FIELDS*FIELD_W-1:0]);
     if (fields_copy.overflow)
-      fail($sformatf(
-           "check cannot run: %0d field values wait for sys_fields", fields_copy.pending.size()));
+      fail(
+          $sformatf(
+          "check cannot run: %0d field values wait for sys_fields", fields_copy.order.pending.size()
+          ));
   endfunction
 
   // One level copy: the model's value once settled, the old or the new one while crossing.
@@ -640,13 +583,13 @@ module vc_top_scoreboard
     // A transfer lands whole and in order: sys_fields only ever shows a vector the fields really
     // held, never older than the one it showed before.
     if (sys_fields !== sys_fields_seen) begin
-      if (!fields_copy.take(
+      if (!fields_copy.order.take(
               sys_fields, last_sys_rise_ns, sys_fields !== CFG.field_reset[NUM_FIELDS*FIELD_W-1:0]
           ))
         fail($sformatf(
              "sys_fields %h is no value the fields held since the one last shown, %h",
              sys_fields,
-             fields_copy.pending[0].value
+             fields_copy.order.last_shown()
              ));
       sys_fields_seen = sys_fields;
     end
