@@ -106,12 +106,12 @@ synchronizer are reset by POR.
 
 | check | result | measured by |
 |---|---|---|
-| unit and top-level tests of vestige_clamp | 264 runs of 25 benches pass, 0 fail; 1 line known-fail (below) | `make test` |
+| unit and top-level tests of vestige_clamp | 266 runs of 25 benches pass, 0 fail; 1 line known-fail (below) | `make test` |
 | top-level benches at a second parameter set (13 pins, groups of 4, 16 words, 4 fields, RST_CYCLES 3, IR_LEN 6 with other opcodes, two extensions of mixed pin class, CTRL_PRESET 1) | pins, engine, IC_RESET and environment benches with reference model and scoreboard; one known-fail line (below) | `make test` |
-| pins change only at Update-IR / Update-DR (and after a DRIVE) | 0 violations over the 145 runs that report it (vestige_clamp's top-level runs and the companions' integration runs) | `make test` (`TARGET pin_change_violations`) |
+| pins change only at Update-IR / Update-DR (and after a DRIVE) | 0 violations over the 147 runs that report it (vestige_clamp's top-level runs and the companions' integration runs) | `make test` (`TARGET pin_change_violations`) |
 | IC_RESET latency from Update-IR, limit 3 sys_clk edges | 3 edges worst over random phases, at both parameter sets | `make test` (`TARGET ic_reset_latency`, `top_ic_reset_latency`) |
 | 64-command program within 64 TCK + waits | 252 TCK for a limit of 64 + 188 (16-command program at the second set: 51 for 51) | `make test` (`TARGET program_tck`) |
-| Mode/HighZ/ModeIn/Reset* toggles across TLR with persistence on | 0 toggles summed over the same 145 runs | `make test` (`TARGET tlr_toggles`) |
+| Mode/HighZ/ModeIn/Reset* toggles across TLR with persistence on | 0 toggles summed over the same 147 runs | `make test` (`TARGET tlr_toggles`) |
 | at most one input of a pad function per edge or reset event | no violation in any bench (bound `vc_pad_fn_checker` on every pad function and pad-side cell); each pair of inputs shown caught in `tb_pins_probe` | `make test` |
 | TRST* swept across the program write and the field crossing | 0.1 ns steps across each write edge and the field-sampling edge, with TCK running and stopped: every word is the old whole word, unloaded, or the new whole word; `sys_fields` only shows values the fields held and reaches the reset value by the 4th sys_clk edge | `make test` (`tb/unit/rdc`) |
 | line / branch coverage of vestige_clamp's RTL | 100% of 493 lines and 100% of 584 branches, 3 coverage-off regions (each with its reason), 40 cover points all hit | `make coverage-report` |
@@ -121,7 +121,7 @@ synchronizer are reset by POR.
 | layout on IHP SG13G2, TCK 25 MHz, sys_clk 50 MHz | every net routed, 0 router DRC violations; worst setup slack +3.47 ns (TCK, slow corner, `ext_tdi`), worst hold +0.107 ns (TCK, fast corner); sys_clk setup +11.43 ns, hold +0.125 ns; crossing paths within their 20 ns bound by 18.9 ns; 11,403 logic cells (68 `sg13g2_mux2_1`, 4 `sg13g2_nor2b_1` kept), 210,209 um^2 | `make pnr` |
 | gate-level tests | reset from X and the top-level sequence pass on the synthesized and on the routed netlist (Icarus, IHP cell models) | `make pnr` |
 | runts on the pads, routed netlist with SDF delays | 0 pulses shorter than half a TCK period on any `pad_out`/`pad_oe` through entering EXTEST and HIGHZ, EXTEST to HIGHZ, leaving HIGHZ, Test-Logic-Reset from HIGHZ and from CLAMP, TRST* and POR, at the slow and the fast corner; the same bench on a clock-tree-stage layout of the RTL before the fix saw 24 runts per corner (`pad_oe[8..15]`, 0.2 to 0.5 ns, at Test-Logic-Reset from CLAMP, TRST* and POR) | `make pnr` |
-| CI | lint, test, elab, coverage-report, formal and mutants all pass on a clean clone: 1,305 s on an 8-core machine (test 935 s, mutants 346 s); `make test` 380 runs of 48 benches pass, 2 lines known-fail | `.ci/run` |
+| CI | lint, test, elab, coverage-report, formal and mutants all pass on a clean clone: 1,215 s on an 8-core machine (test 849 s, mutants 340 s); `make test` 382 runs of 48 benches pass, 2 lines known-fail | `.ci/run` |
 
 The OpenOCD peer (`tb/openocd/`) runs the same kinds of scans through
 remote_bitbang as part of `make test`.
@@ -276,9 +276,10 @@ vestige_clamp:
   first block's harness and TAP drivers (`tb/mbist/top`, `tb/tap_link/top`,
   `tb/tap_link/openocd`, `tb/gate/tb_gate_sdf.sv`) instead of sharing one;
   the duplicate finder lists them.
-- **CI time.** `.ci/run` took 1,305 s on a clean clone on an 8-core machine
-  and used 120 minutes of CPU time; on the 2-core machine the half-hour aim
-  is missed (about an hour expected from that CPU time, not measured). The
+- **CI time.** `.ci/run` took 1,215 s on a clean clone on an 8-core machine
+  (its CPU time not measured; the release run used 120 minutes); on the
+  2-core machine the half-hour aim is missed (about an hour expected from
+  that CPU time, not measured). The
   companion blocks more than doubled the benches (48 now) and the vc_mbist
   benches' builds dominate (see vc_mbist below); the mutants already run
   rows in parallel and reuse the test builds, and benches build at -O0 with
