@@ -836,28 +836,6 @@ module tb_top_env_bench
   localparam int unsigned STOP_RUN_TAIL_TCK = 200;
   localparam int unsigned STOP_RUN_MAX_TCK = 20_000;
 
-  // Command words as the INIT_RUN engine's command table gives them, opcode in [15:13].
-  function automatic logic [CMD_W-1:0] spec_set_field(input int unsigned field,
-                                                      input logic [7:0] value);
-    logic [CMD_W-1:0] word;
-    word = '0;
-    word[15:13] = 3'b001;
-    word[12:9] = 4'(field);
-    word[7:0] = value;
-    return word;
-  endfunction
-
-  function automatic logic [CMD_W-1:0] spec_branch(input int unsigned pin, input logic expected,
-                                                   input int unsigned target);
-    logic [CMD_W-1:0] word;
-    word = '0;
-    word[15:13] = 3'b100;
-    word[12:7] = 6'(pin);
-    word[6] = expected;
-    word[5:0] = 6'(target);
-    return word;
-  endfunction
-
   // The crossing's source side and its acknowledge as the specification gives them: with no
   // transfer in flight, a rising TCK edge that finds the fields differing from the hold register
   // loads them and starts a transfer; the transfer ends with that whole word on sys_fields.
@@ -966,8 +944,8 @@ module tb_top_env_bench
     h.load_ir(op(INSTR_INIT_SETUP));
     for (int unsigned address = 0; address < LOOP_WORDS; address++) begin
       if (address < LOOP_SET_FIELDS)
-        word = spec_set_field($urandom_range(0, NUM_FIELDS - 1), 8'($urandom));
-      else word = spec_branch(LOOP_BRANCH_PIN, 1'(address - LOOP_SET_FIELDS), 0);
+        word = cmd_set_field(FIELD_IDX_W'($urandom_range(0, NUM_FIELDS - 1)), 8'($urandom));
+      else word = cmd_branch(PIN_IDX_W'(LOOP_BRANCH_PIN), 1'(address - LOOP_SET_FIELDS), '0);
       h.init_data_scan(1'b0, 1'b1, PROG_ADDR_W'(address), word, '0, '0, captured);
     end
     // ENTRY_PC 0, the fields rewritten with the values they hold.

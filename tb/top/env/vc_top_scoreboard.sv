@@ -534,24 +534,25 @@ module vc_top_scoreboard
     persist_copy.note(model.pins.persist, sys_level_edges);
     mode_copy.note(model.pins.mode, sys_level_edges);
     fields_copy.note(model.field_vector() [NUM_FIELDS*FIELD_W-1:0], sys_level_edges, tck_rises);
-    if (fields_copy.overflow)
-      fail(
-          $sformatf(
-          "check cannot run: %0d field values wait for sys_fields", fields_copy.order.pending.size()
-          ));
+    check_field_room();
   endfunction
 
   function automatic void restart_field_copy();
     fields_copy.restart(model.field_vector() [NUM_FIELDS*FIELD_W-1:0]);
+    check_field_room();
   endfunction
 
-  function automatic void mark_field_reset();
-    fields_copy.mark_reset(model.field_vector() [NUM_FIELDS*FIELD_W-1:0]);
+  function automatic void check_field_room();
     if (fields_copy.overflow)
       fail(
           $sformatf(
           "check cannot run: %0d field values wait for sys_fields", fields_copy.order.pending.size()
           ));
+  endfunction
+
+  function automatic void mark_field_reset();
+    fields_copy.mark_reset(model.field_vector() [NUM_FIELDS*FIELD_W-1:0]);
+    check_field_room();
   endfunction
 
   // One level copy: the model's value once settled, the old or the new one while crossing.
