@@ -152,9 +152,9 @@ reasoning, or a check not done, with its reason.
 vestige_clamp:
 
 - **Second parameter set: merged IC_RESET requests.** With RST_CYCLES
-  shorter than the acknowledge's round trip (about four sys_clk edges and
-  three TCK falls), two engine PULSE_RESETs in quick succession give two
-  pulses, the second up to 5 sys_clk edges after its request.
+  shorter than the acknowledge's round trip (four sys_clk edges, two rising
+  TCK edges and a falling one), two engine PULSE_RESETs in quick succession
+  give two pulses, the second up to 5 sys_clk edges after its request.
   `tb_top_engine_p2 merged_latency` checks a 3-edge bound for such requests
   and is marked known-fail. The three-edge target holds for every Update-IR
   of IC_RESET, which always finds no request in flight (specification,
@@ -293,7 +293,7 @@ vc_mbist:
 - **`tb_mbist_stale core_during_tap` is known-fail**: the bench expects a
   TAP start within 4 TCK of Run-Test/Idle when a core start lands on the
   same edge, while the specification lets a start wait for the status copy
-  of the previous start's acknowledge (about 8 TCK); the same-edge ordering
+  of the previous start's acknowledge (about 7 TCK); the same-edge ordering
   (the TAP start first) is therefore not yet shown. Not diagnosed further.
 - **Long build.** The start-bookkeeping bench generates one 52 MB C++ file
   and takes about 12 minutes to compile at -O0; the TCK-side bench about
