@@ -65,7 +65,7 @@ package vc_rs_ref_pkg;
     int unsigned state;
     int unsigned phase;
     int unsigned timer;
-    int slot_ptr;
+    int slot_ptr;  // the slot being walked (UP or a shutdown)
     bit [7:0] slot_rails;
     bit [7:0] todo;
     bit [7:0] raise_set;
@@ -230,15 +230,18 @@ package vc_rs_ref_pkg;
       return longest;
     endfunction
 
-    // Lowest slot above `after` holding a rail of `rails`, or -1.
-    function automatic int next_slot_up(input rs_flops_t c, bit [7:0] rails, int after);
-      for (int s = after + 1; s < 8; s++) begin
+    // Lowest slot holding a rail of `rails` by RAIL_SLOT as read at this edge, or -1. The UP walk
+    // goes on there, so a rail still to enable that RAIL_SLOT moved below the slot just walked
+    // (or into it) is enabled next (specification, Power-up (UP)).
+    function automatic int next_slot_up(input rs_flops_t c, bit [7:0] rails);
+      for (int s = 0; s < 8; s++) begin
         for (int r = 0; r < n_rails; r++) if (rails[r] && c.rail_slot[r] == s) return s;
       end
       return -1;
     endfunction
 
-    // Highest slot holding a rail of `rails`, or -1.
+    // Highest slot holding a rail of `rails` by RAIL_SLOT as read at this edge, or -1: a rail
+    // still to drop that RAIL_SLOT moved above the slot just walked is dropped next.
     function automatic int next_slot_down(input rs_flops_t c, bit [7:0] rails);
       for (int s = 7; s >= 0; s--) begin
         for (int r = 0; r < n_rails; r++) if (rails[r] && c.rail_slot[r] == s) return s;
@@ -256,9 +259,10 @@ package vc_rs_ref_pkg;
       return (value >= TIMER_MAX) ? TIMER_MAX : value + 1;
     endfunction
 
-    // Begin the delay of the next slot of an UP walk at this edge; true if there was one.
+    // Begin the delay of the next slot of an UP walk at this edge; true if there was one. The
+    // slot's rails are fixed here: the rails still to enable that RAIL_SLOT puts in it now.
     function automatic bit up_next_slot(input rs_flops_t c, ref rs_flops_t n);
-      int s = next_slot_up(c, n.todo, n.slot_ptr);
+      int s = next_slot_up(c, n.todo);
       if (s < 0) return 1'b0;
       n.slot_ptr   = s;
       n.slot_rails = rails_in_slot(c, n.todo, s);
@@ -268,6 +272,7 @@ package vc_rs_ref_pkg;
       return 1'b1;
     endfunction
 
+    // The same for a shutdown's walk, over the rails still to drop.
     function automatic bit down_next_slot(input rs_flops_t c, ref rs_flops_t n);
       int s = next_slot_down(c, n.todo);
       if (s < 0) return 1'b0;
@@ -290,7 +295,6 @@ package vc_rs_ref_pkg;
       n.state = ST_UP;
       n.single = single;
       n.todo = rails;
-      n.slot_ptr = -1;
       n.amp_mute = 1'b1;
       void'(up_next_slot(c, n));
     endfunction

@@ -106,7 +106,8 @@ module tb_rs_env #(
   longint unsigned       watchdog_edges = 200_000;
   int unsigned           mismatches = 0;
   bit                    compare_on = 1'b0;
-  // +TRACE prints every state and enable change of the model.
+  // +TRACE prints every state and enable change of the model, and each RAIL_SLOT write in a walk
+  // that moves a rail still to walk.
   bit                    trace = $test$plusargs("TRACE");
   int unsigned           trace_state = 99;
   bit              [7:0] trace_en = '0;
@@ -143,6 +144,10 @@ module tb_rs_env #(
   always @(posedge clk) begin
     rs_in_t in;
     bit setup_edge;
+    bit slot_write;
+    int unsigned slot_rail;
+    bit [2:0] slot_before;
+    bit [7:0] todo_before;
     in = '0;
     in.por_n = por_n;
     in.warm_rst_n = warm_rst_n;
@@ -157,8 +162,16 @@ module tb_rs_env #(
     in.paddr = apb.paddr;
     in.pwdata = apb.pwdata;
     setup_edge = apb.psel && !apb.penable;
+    // A RAIL_SLOT write that lands at this edge (access phase, no PSLVERR), for the counts below.
+    slot_write = in.psel && in.penable && in.pwrite && !model.f.pslverr &&
+        model.decode(in.paddr, slot_rail) == vc_rs_ref::REG_SLOT;
+    slot_before = slot_write ? model.f.rail_slot[slot_rail] : 3'd0;
+    todo_before = model.f.todo;
     model.step(in);
     edges++;
+    if (slot_write && compare_on) begin
+      count_slot_write(slot_rail, slot_before, in.pwdata[2:0], todo_before);
+    end
     if (trace && (model.f.state != trace_state || model.f.rail_en != trace_en)) begin
       $display("TRACE %0d state %0d phase %0d single %0b en %0h held %0b hf %0b req %0h pend %0d",
                edges, model.f.state, model.f.phase, model.f.single, model.f.rail_en, model.f.held,
@@ -207,6 +220,44 @@ module tb_rs_env #(
     foreach (state_edges[i]) state_edges[i] = 0;
     foreach (events_by_cause[i]) events_by_cause[i] = 0;
   end
+
+  // RAIL_SLOT writes that the sequencer reads during a walk: the state after the write edge is
+  // UP or a shutdown. Of those, the ones that move a rail still to walk, and of these the ones
+  // that move it past the slot being walked (below it in UP, above it in a shutdown's walk);
+  // apart, the writes of a rail still to walk at the edge a slot's delay begins, which that
+  // slot does not read (a register written at edge e is read from edge e + 1 on).
+  longint unsigned walk_slot_writes = 0;
+  longint unsigned walk_slot_moves = 0;
+  longint unsigned walk_slot_below_up = 0;
+  longint unsigned walk_slot_above_down = 0;
+  longint unsigned walk_slot_at_begin = 0;
+
+  function automatic void count_slot_write(input int unsigned rail, input bit [2:0] old_slot,
+                                           input bit [2:0] new_slot, input bit [7:0] todo_before);
+    bit walking = model.f.state inside {ST_UP, ST_DOWN, ST_FAULT_DOWN};
+    bit moved = model.f.todo[rail] && old_slot != new_slot;
+    // The rails still to walk shrink only at the edge a slot's delay begins.
+    bit slot_begins = model.f.todo != todo_before && model.f.phase inside {PH_DELAY, PH_DROP};
+    bit at_begin = slot_begins && todo_before[rail] && old_slot != new_slot;
+    // In a shutdown's mute lead no slot of that shutdown is walked yet.
+    bit slot_walked = model.f.state == ST_UP || model.f.phase != PH_LEAD;
+    bit below = moved && model.f.state == ST_UP && int'(new_slot) < model.f.slot_ptr;
+    bit above = moved && model.f.state != ST_UP && slot_walked && int'(new_slot) > model.f.slot_ptr;
+    string note = "";
+    if (!walking) return;
+    walk_slot_writes++;
+    if (moved) walk_slot_moves++;
+    if (below) walk_slot_below_up++;
+    if (above) walk_slot_above_down++;
+    if (at_begin) walk_slot_at_begin++;
+    if (below) note = {note, " (below the slot being walked)"};
+    if (above) note = {note, " (above the slot being walked)"};
+    if (at_begin) note = {note, " (at the edge a slot's delay begins)"};
+    if (trace && (moved || at_begin)) begin
+      $display("TRACE %0d RAIL_SLOT[%0d] %0d -> %0d in state %0d phase %0d at slot %0d%s", edges,
+               rail, old_slot, new_slot, model.f.state, model.f.phase, model.f.slot_ptr, note);
+    end
+  endfunction
 
   function automatic void count_coverage();
     if (model.f.state < 6) state_edges[model.f.state]++;
@@ -432,7 +483,8 @@ module tb_rs_env #(
   endtask
 
   // ---- random runs (any parameter set) ----------------------------------------------------------------------------
-  task automatic t_random();
+  // slot_moves: RAIL_SLOT is also written at any time, walks and holds included (random_slots).
+  task automatic t_random(input bit slot_moves = 1'b0);
     int unsigned run_cycles = 40_000;
     int unsigned warm_quiet = 0;
     int unsigned hold_quiet = 0;
@@ -442,7 +494,7 @@ module tb_rs_env #(
     // Seeds from 100 up are the long runs of tests_long.list.
     if ($value$plusargs("verilator+seed+%d", seed) && seed >= 100) run_cycles = 400_000;
     if ($value$plusargs("CYCLES=%d", run_cycles)) $display("INFO random: %0d cycles", run_cycles);
-    begin_test("random", 64'(run_cycles) * 3 + 100_000);
+    begin_test(slot_moves ? "random_slots" : "random", 64'(run_cycles) * 3 + 100_000);
     // Configuration on this seed.
     for (int r = 0; r < N_RAILS; r++) begin
       rail_reg(r, R_SLOT, $urandom_range(0, 7));
@@ -514,9 +566,11 @@ module tb_rs_env #(
           default: wr(A_CONV_DELAY, $urandom_range(0, 20));
         endcase
       end else if (action < 76) begin
-        // Slots move only while no walk runs and none can start during the write (no START
-        // waiting for the end of a hold); see the known issues.
-        if ((model.f.state == ST_OFF || model.f.state == ST_FAULT) && !model.f.auto_cmd
+        // The random test moves slots only while no walk runs and none can start during the
+        // write (no START waiting for the end of a hold); random_slots moves them at any time.
+        if (slot_moves) begin
+          rail_reg($urandom_range(0, N_RAILS - 1), R_SLOT, $urandom_range(0, 7));
+        end else if ((model.f.state == ST_OFF || model.f.state == ST_FAULT) && !model.f.auto_cmd
             && model.f.pend_cmd == CMD_NONE && !sys_persist && !sys_test_mode && !model.f.held
             && !model.f.cmd_start) begin
           rail_reg($urandom_range(0, N_RAILS - 1), R_SLOT, $urandom_range(0, 7));
@@ -527,6 +581,10 @@ module tb_rs_env #(
         wr(A_CTRL, 32'h04 | (32'(model.f.hold_on_test) << 4));
       end else begin
         rd(12'($urandom_range(0, 12'h180 / 4) * 4), data);
+      end
+      // random_slots: one more slot move in every step that ends inside a walk.
+      if (slot_moves && (model.f.state inside {ST_UP, ST_DOWN, ST_FAULT_DOWN})) begin
+        rail_reg($urandom_range(0, N_RAILS - 1), R_SLOT, $urandom_range(0, 7));
       end
       if (sys_persist && $urandom_range(0, 2) == 0 && warm_quiet > 1) begin
         @(negedge clk);
@@ -550,7 +608,18 @@ module tb_rs_env #(
     if (held_edges == 0 || single_change_edges == 0) begin
       fail("no hold or no single-rail change in the run");
     end
+    if (slot_moves) begin
+      $display("INFO %s.%s: RAIL_SLOT writes during a walk %0d, %s %0d, %s %0d, %s %0d, %s %0d",
+               BENCH, test_name, walk_slot_writes, "moving a rail still to walk", walk_slot_moves,
+               "below the slot being walked in UP", walk_slot_below_up, "above it in a shutdown",
+               walk_slot_above_down, "at the edge a slot's delay begins", walk_slot_at_begin);
+      if (walk_slot_writes == 0) fail("no RAIL_SLOT write landed during a walk");
+    end
     end_test(1'b0);
+  endtask
+
+  task automatic t_random_slots();
+    t_random(1'b1);
   endtask
 
 endmodule

@@ -14,6 +14,7 @@ module tb_rs_p1;
     if (!$value$plusargs("TEST=%s", name)) name = "random";
     case (name)
       "random": env.t_random();
+      "random_slots": env.t_random_slots();
       "apb_random": env.t_apb_random();
       default: begin
         $display("FAIL tb_rs_p1.%s: unknown test", name);

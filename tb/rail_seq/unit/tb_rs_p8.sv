@@ -17,6 +17,7 @@ module tb_rs_p8;
     if (!$value$plusargs("TEST=%s", name)) name = "random";
     case (name)
       "random": env.t_random();
+      "random_slots": env.t_random_slots();
       "apb_random": env.t_apb_random();
       default: begin
         $display("FAIL tb_rs_p8.%s: unknown test", name);
