@@ -61,6 +61,116 @@ module tb_rs_unit;
     env.set_hold(1'b0);
   endtask
 
+  // ---- walk order, from the model -------------------------------------------------------------
+  // RAIL_DELAY of every rail in the slot-move tests: long enough for a write inside one delay.
+  localparam int unsigned MOVE_DELAY = 30;
+
+  // While walk_record is set, each edge at which the model's enables change is kept with the
+  // rails that rose and fell there. Sampled 2 ns after the rising edge, after the model's step
+  // and before the falling edge at which the tests start and stop the record.
+  bit walk_record = 1'b0;
+  bit [7:0] walk_prev_en = '0;
+  longint unsigned walk_edges[$];
+  bit [7:0] walk_rises[$];
+  bit [7:0] walk_falls[$];
+
+  always @(posedge env.clk) begin
+    bit [7:0] now_en;
+    #2;
+    now_en = env.model.f.rail_en;
+    if (walk_record && now_en != walk_prev_en) begin
+      walk_edges.push_back(env.edges);
+      walk_rises.push_back(now_en & ~walk_prev_en);
+      walk_falls.push_back(walk_prev_en & ~now_en);
+    end
+    walk_prev_en = now_en;
+  end
+
+  task automatic start_walk_record();
+    walk_edges.delete();
+    walk_rises.delete();
+    walk_falls.delete();
+    walk_record = 1'b1;
+  endtask
+
+  task automatic wait_enable_off(input int unsigned rail, input int unsigned limit);
+    int unsigned waited = 0;
+    while (env.model.f.rail_en[rail]) begin
+      @(negedge env.clk);
+      waited++;
+      if (waited > limit) env.fail($sformatf("rail %0d did not fall in %0d cycles", rail, limit));
+    end
+  endtask
+
+  // Writes RAIL_SLOT[rail] and fails unless the write is read inside the delay of slot `slot`:
+  // that delay was running at edge delay_edge, before the write's edge, and still runs after the
+  // write's edge, so the edge that ends it reads the new value (specification, Timing
+  // conventions: a configuration register written at edge e is read from edge e + 1 on).
+  task automatic write_slot_in_delay(input int unsigned rail, input int unsigned value,
+                                     input int unsigned state, input int unsigned phase,
+                                     input int unsigned slot, input longint unsigned delay_edge);
+    longint unsigned write_edge;
+    env.wr_expect(12'h100 + 12'(16 * rail), value, 1'b0);
+    write_edge = env.edges;
+    if (env.model.f.rail_slot[rail] != 3'(value)) begin
+      env.fail(
+          $sformatf(
+          "RAIL_SLOT[%0d] reads %0d in the model after the write", rail, env.model.f.rail_slot[rail]
+          ));
+    end
+    if (write_edge <= delay_edge) env.fail("the write completed before the slot's delay");
+    if (env.model.f.state != state || env.model.f.phase != phase
+        || env.model.f.slot_ptr != int'(slot)) begin
+      env.fail($sformatf(
+               "write at edge %0d missed slot %0d's delay (model state %0d phase %0d slot %0d)",
+               write_edge,
+               slot,
+               env.model.f.state,
+               env.model.f.phase,
+               env.model.f.slot_ptr
+               ));
+    end
+    $display(
+        "INFO tb_rs_unit.%s: RAIL_SLOT[%0d] = %0d at edge %0d, %0d edges into slot %0d's delay",
+        env.test_name, rail, value, write_edge, write_edge - delay_edge, slot);
+  endtask
+
+  // Fails unless the recorded walk changed one rail per edge in the order given, rising (UP) or
+  // falling (shutdown) with none the other way, and, with spacing > 0, each change that many
+  // edges after the previous one.
+  task automatic expect_walk(input bit rising, input int unsigned order[N_RAILS],
+                             input int unsigned spacing);
+    walk_record = 1'b0;
+    if (walk_edges.size() != N_RAILS) begin
+      env.fail($sformatf("%0d edges changed enables, test expects %0d", walk_edges.size(), N_RAILS
+               ));
+    end
+    for (int i = 0; i < N_RAILS; i++) begin
+      bit [7:0] moved = rising ? walk_rises[i] : walk_falls[i];
+      bit [7:0] against = rising ? walk_falls[i] : walk_rises[i];
+      if (moved != 8'(1 << order[i]) || against != 0) begin
+        env.fail($sformatf(
+                 "change %0d at edge %0d: rose %02h fell %02h, test expects rail %0d to %s",
+                 i,
+                 walk_edges[i],
+                 walk_rises[i],
+                 walk_falls[i],
+                 order[i],
+                 rising ? "rise" : "fall"
+                 ));
+      end
+      if (spacing > 0 && i > 0 && walk_edges[i] - walk_edges[i-1] != 64'(spacing)) begin
+        env.fail($sformatf(
+                 "rail %0d changed %0d edges after rail %0d, test expects %0d",
+                 order[i],
+                 walk_edges[i] - walk_edges[i-1],
+                 order[i-1],
+                 spacing
+                 ));
+      end
+    end
+  endtask
+
   // ---- directed tests -------------------------------------------------------------------------
   task automatic t_regs_reset();
     logic [31:0] data;
@@ -563,6 +673,86 @@ module tb_rs_unit;
     env.end_test(1'b1);
   endtask
 
+  // RAIL_SLOT written during a full DOWN, moving a rail not yet dropped above the slot being
+  // walked (specification, Power-down, faults and the mute lead: membership is read at the edge
+  // each slot's delay begins, and the walk goes on at the highest slot still holding a rail to
+  // drop). RAIL_SLOT[1] = 7 written in slot 2's delay: rail 1, now in slot 7, falls next,
+  // RAIL_DELAY + 1 edges after rail 2, so the rails fall 5, 4, 3, 2, 1, 0 at equal spacing.
+  task automatic t_slot_move_down_above();
+    int unsigned fall_order[N_RAILS] = '{5, 4, 3, 2, 1, 0};
+    longint unsigned delay_edge;
+    env.begin_test("slot_move_down_above", 30_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
+    env.power_up_and_settle();
+    start_walk_record();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    // The edge that drops slot 3 begins slot 2's delay.
+    wait_enable_off(3, 2000);
+    delay_edge = env.edges;
+    env.cycles(5);
+    write_slot_in_delay(1, 7, ST_DOWN, PH_DROP, 2, delay_edge);
+    env.wait_until_state(ST_OFF, 2000);
+    expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // RAIL_SLOT written during a full DOWN, moving a rail of the slot being walked below it
+  // (specification, Power-down, faults and the mute lead): RAIL_SLOT[4] = 0 written in slot 4's
+  // delay. Slot 4's rails were fixed when its delay began, so rail 4 still falls with slot 4 and
+  // slot 0 later drops rail 0 alone: the rails fall 5, 4, 3, 2, 1, 0 at equal spacing.
+  task automatic t_slot_move_down_below();
+    int unsigned fall_order[N_RAILS] = '{5, 4, 3, 2, 1, 0};
+    longint unsigned delay_edge;
+    env.begin_test("slot_move_down_below", 30_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
+    env.power_up_and_settle();
+    start_walk_record();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    // The edge that drops slot 5 begins slot 4's delay.
+    wait_enable_off(5, 2000);
+    delay_edge = env.edges;
+    env.cycles(5);
+    write_slot_in_delay(4, 0, ST_DOWN, PH_DROP, 4, delay_edge);
+    env.wait_until_state(ST_OFF, 2000);
+    expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // RAIL_SLOT written during UP (specification, Power-up (UP): the rails of a slot are fixed at
+  // the edge its delay begins, and the walk goes on at the lowest slot still holding a rail of P
+  // to enable). First RAIL_SLOT[4] = 0 written in slot 2's delay moves a rail not yet enabled
+  // below the slot being walked: it is enabled next, so the rails rise 0, 1, 2, 4, 3, 5. Then,
+  // in a second power-up, RAIL_SLOT[3] = 6 written in slot 3's delay moves a rail of the slot
+  // being walked away: it still rises with slot 3, so the rails rise 0, 1, 2, 3, 4, 5.
+  task automatic t_slot_move_up_below();
+    int unsigned moved_below_order[N_RAILS] = '{0, 1, 2, 4, 3, 5};
+    int unsigned moved_away_order[N_RAILS] = '{0, 1, 2, 3, 4, 5};
+    longint unsigned delay_edge;
+    env.begin_test("slot_move_up_below", 60_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
+    start_walk_record();
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(2, PH_DELAY, 2000);
+    delay_edge = env.edges;
+    write_slot_in_delay(4, 0, ST_UP, PH_DELAY, 2, delay_edge);
+    env.wait_on_done(5000);
+    expect_walk(1'b1, moved_below_order, 0);
+    env.wr(A_CTRL, C_POWER_DOWN);
+    env.wait_until_state(ST_OFF, 5000);
+    env.rail_reg(4, R_SLOT, 4);
+    start_walk_record();
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(3, PH_DELAY, 2000);
+    delay_edge = env.edges;
+    write_slot_in_delay(3, 6, ST_UP, PH_DELAY, 3, delay_edge);
+    env.wait_on_done(5000);
+    expect_walk(1'b1, moved_away_order, 0);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "power_up";
@@ -582,8 +772,12 @@ module tb_rs_unit;
       "rail_requests": t_rail_requests();
       "warm_reset": t_warm_reset();
       "log_overflow": t_log_overflow();
+      "slot_move_down_above": t_slot_move_down_above();
+      "slot_move_down_below": t_slot_move_down_below();
+      "slot_move_up_below": t_slot_move_up_below();
       "apb_random": env.t_apb_random();
       "random": env.t_random();
+      "random_slots": env.t_random_slots();
       default: begin
         $display("FAIL tb_rs_unit.%s: unknown test", name);
         $fatal(1);
