@@ -61,35 +61,53 @@ module tb_rs_unit;
     env.set_hold(1'b0);
   endtask
 
-  // ---- walk order, from the model -------------------------------------------------------------
+  // ---- walk order, from the model and from the block -----------------------------------------
   // RAIL_DELAY of every rail in the slot-move tests: long enough for a write inside one delay.
   localparam int unsigned MOVE_DELAY = 30;
 
   // While walk_record is set, each edge at which the model's enables change is kept with the
-  // rails that rose and fell there. Sampled 2 ns after the rising edge, after the model's step
-  // and before the falling edge at which the tests start and stop the record.
+  // rails that rose and fell there, and apart the same for the block's enables, so that the
+  // order is checked on the block even with the cycle compare off (+NO_COMPARE). Sampled 2 ns
+  // after the rising edge, after the model's step and before the falling edge at which the tests
+  // start and stop the record.
   bit walk_record = 1'b0;
-  bit [7:0] walk_prev_en = '0;
+  bit [7:0] walk_prev_en;
   longint unsigned walk_edges[$];
   bit [7:0] walk_rises[$];
   bit [7:0] walk_falls[$];
+  bit [7:0] block_prev_en;
+  longint unsigned block_edges[$];
+  bit [7:0] block_rises[$];
+  bit [7:0] block_falls[$];
 
-  always @(posedge env.clk) begin
+  always begin
     bit [7:0] now_en;
+    bit [7:0] now_block_en;
+    @(posedge env.clk);
     #2;
     now_en = env.model.f.rail_en;
+    now_block_en = 8'(env.rail_en);
     if (walk_record && now_en != walk_prev_en) begin
       walk_edges.push_back(env.edges);
       walk_rises.push_back(now_en & ~walk_prev_en);
       walk_falls.push_back(walk_prev_en & ~now_en);
     end
-    walk_prev_en = now_en;
+    if (walk_record && now_block_en != block_prev_en) begin
+      block_edges.push_back(env.edges);
+      block_rises.push_back(now_block_en & ~block_prev_en);
+      block_falls.push_back(block_prev_en & ~now_block_en);
+    end
+    walk_prev_en  = now_en;
+    block_prev_en = now_block_en;
   end
 
   task automatic start_walk_record();
     walk_edges.delete();
     walk_rises.delete();
     walk_falls.delete();
+    block_edges.delete();
+    block_rises.delete();
+    block_falls.delete();
     walk_record = 1'b1;
   endtask
 
@@ -135,40 +153,166 @@ module tb_rs_unit;
         env.test_name, rail, value, write_edge, write_edge - delay_edge, slot);
   endtask
 
-  // Fails unless the recorded walk changed one rail per edge in the order given, rising (UP) or
-  // falling (shutdown) with none the other way, and, with spacing > 0, each change that many
-  // edges after the previous one.
-  task automatic expect_walk(input bit rising, input int unsigned order[N_RAILS],
-                             input int unsigned spacing);
-    walk_record = 1'b0;
-    if (walk_edges.size() != N_RAILS) begin
-      env.fail($sformatf("%0d edges changed enables, test expects %0d", walk_edges.size(), N_RAILS
+  // A slot's delay begins at the edge from `prior` to `later`: a walk takes the slot's rails
+  // out of the rails still to walk there and clears the phase timer.
+  function automatic bit slot_begins(input rs_flops_t prior, input rs_flops_t later);
+    return later.state inside {ST_UP, ST_DOWN, ST_FAULT_DOWN} && later.phase inside {PH_DELAY,
+        PH_DROP} && later.timer == 0 && later.todo != prior.todo;
+  endfunction
+
+  // True if, of the edges to come, edge `ahead` is the first that begins a slot's delay, and that
+  // slot is `slot` of a walk in `state`. A copy of the model is stepped with the pins as they are
+  // now and the APB idle. For up to three edges that is exact while the test moves no pin: a
+  // power-good change, which the board makes, reaches the sequencer four edges later at the
+  // earliest (synchronizer, filter, registered pg_good), and a register written at edge e is
+  // read from edge e + 1 on (specification, Timing conventions).
+  function automatic bit slot_begins_ahead(input int unsigned state, input int unsigned slot,
+                                           input int unsigned ahead);
+    vc_rs_ref probe = new(
+        env.model.n_rails,
+        env.model.n_conv,
+        env.model.log_depth,
+        env.model.auto_start,
+        env.model.delay_reset,
+        env.model.timeout_reset,
+        env.model.filter_reset,
+        env.model.mute_lead_reset,
+        env.model.mute_settle_reset,
+        env.model.conv_delay_reset
+    );
+    rs_in_t in = '0;
+    rs_flops_t prior;
+    probe.f = env.model.f;
+    in.por_n = 1'b1;
+    in.warm_rst_n = env.warm_rst_n;
+    in.sys_persist = env.sys_persist;
+    in.sys_test_mode = env.sys_test_mode;
+    in.rail_req = 8'(env.rail_req);
+    in.rail_pgood = 8'(env.rail_pgood);
+    in.hard_fault = env.hard_fault;
+    for (int unsigned step = 1; step <= ahead; step++) begin
+      prior = probe.f;
+      probe.step(in);
+      if (slot_begins(prior, probe.f)) begin
+        return step == ahead && probe.f.state == state && probe.f.slot_ptr == int'(slot);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Writes RAIL_SLOT[rail] so that the write's access edge is the edge slot `slot`'s delay
+  // begins in a walk in `state`, found from the model: a write started at a falling edge has its
+  // setup edge two rising edges on and its access edge three. Fails unless the write landed on
+  // that edge, the model's slot delay began there and the slot took `rails`, its members by
+  // RAIL_SLOT as it read before the write. write_edge returns the write's edge.
+  task automatic write_slot_at_begin(input int unsigned rail, input int unsigned value,
+                                     input int unsigned state, input int unsigned phase,
+                                     input int unsigned slot, input bit [7:0] rails,
+                                     input int unsigned limit, output longint unsigned write_edge);
+    int unsigned waited = 0;
+    longint unsigned begin_edge;
+    bit in_sight = slot_begins_ahead(state, slot, 3);
+    while (!in_sight) begin
+      @(negedge env.clk);
+      waited++;
+      if (waited > limit) env.fail($sformatf("slot %0d's delay did not come in sight", slot));
+      in_sight = slot_begins_ahead(state, slot, 3);
+    end
+    begin_edge = env.edges + 3;
+    env.wr_expect(12'h100 + 12'(16 * rail), value, 1'b0);
+    write_edge = env.edges;
+    if (write_edge != begin_edge) begin
+      env.fail($sformatf(
+               "RAIL_SLOT[%0d] written at edge %0d, slot %0d's delay begins at edge %0d",
+               rail,
+               write_edge,
+               slot,
+               begin_edge
                ));
     end
-    for (int i = 0; i < N_RAILS; i++) begin
-      bit [7:0] moved = rising ? walk_rises[i] : walk_falls[i];
-      bit [7:0] against = rising ? walk_falls[i] : walk_rises[i];
-      if (moved != 8'(1 << order[i]) || against != 0) begin
+    if (env.model.f.rail_slot[rail] != 3'(value)) begin
+      env.fail(
+          $sformatf(
+          "RAIL_SLOT[%0d] reads %0d in the model after the write", rail, env.model.f.rail_slot[rail]
+          ));
+    end
+    if (env.model.f.state != state || env.model.f.phase != phase
+        || env.model.f.slot_ptr != int'(slot) || env.model.f.timer != 0) begin
+      env.fail($sformatf(
+               "slot %0d did not begin at edge %0d (model state %0d phase %0d slot %0d timer %0d)",
+               slot,
+               write_edge,
+               env.model.f.state,
+               env.model.f.phase,
+               env.model.f.slot_ptr,
+               env.model.f.timer
+               ));
+    end
+    if (env.model.f.slot_rails != rails) begin
+      env.fail($sformatf(
+               "slot %0d took rails %02h at the write's edge, test expects %02h",
+               slot,
+               env.model.f.slot_rails,
+               rails
+               ));
+    end
+    $display("INFO tb_rs_unit.%s: RAIL_SLOT[%0d] = %0d at edge %0d, the edge slot %0d's delay %s",
+             env.test_name, rail, value, write_edge, slot, "begins");
+  endtask
+
+  // Fails unless one recorded walk (`who`: the model's or the block's) changed the rails of
+  // sets[i] at its i-th edge, rising (UP) or falling (shutdown) with none the other way, and,
+  // with spacing > 0, each change that many edges after the previous one.
+  function automatic void check_walk(input string who, input longint unsigned edges[$],
+                                     input bit [7:0] rises[$], input bit [7:0] falls[$],
+                                     input bit rising, input bit [7:0] sets[$],
+                                     input int unsigned spacing);
+    if (edges.size() != sets.size()) begin
+      env.fail($sformatf(
+               "%s: %0d edges changed enables, test expects %0d", who, edges.size(), sets.size()));
+    end
+    for (int i = 0; i < sets.size(); i++) begin
+      bit [7:0] moved = rising ? rises[i] : falls[i];
+      bit [7:0] against = rising ? falls[i] : rises[i];
+      if (moved != sets[i] || against != 0) begin
         env.fail($sformatf(
-                 "change %0d at edge %0d: rose %02h fell %02h, test expects rail %0d to %s",
+                 "%s: change %0d at edge %0d: rose %02h fell %02h, test expects rails %02h to %s",
+                 who,
                  i,
-                 walk_edges[i],
-                 walk_rises[i],
-                 walk_falls[i],
-                 order[i],
+                 edges[i],
+                 rises[i],
+                 falls[i],
+                 sets[i],
                  rising ? "rise" : "fall"
                  ));
       end
-      if (spacing > 0 && i > 0 && walk_edges[i] - walk_edges[i-1] != 64'(spacing)) begin
+      if (spacing > 0 && i > 0 && edges[i] - edges[i-1] != 64'(spacing)) begin
         env.fail($sformatf(
-                 "rail %0d changed %0d edges after rail %0d, test expects %0d",
-                 order[i],
-                 walk_edges[i] - walk_edges[i-1],
-                 order[i-1],
+                 "%s: rails %02h changed %0d edges after rails %02h, test expects %0d",
+                 who,
+                 sets[i],
+                 edges[i] - edges[i-1],
+                 sets[i-1],
                  spacing
                  ));
       end
     end
+  endfunction
+
+  // Ends the record and checks the model's walk and the block's against sets (see check_walk).
+  task automatic expect_walk_sets(input bit rising, input bit [7:0] sets[$],
+                                  input int unsigned spacing);
+    walk_record = 1'b0;
+    check_walk("model", walk_edges, walk_rises, walk_falls, rising, sets, spacing);
+    check_walk("block", block_edges, block_rises, block_falls, rising, sets, spacing);
+  endtask
+
+  // The same with one rail per edge, in the order given.
+  task automatic expect_walk(input bit rising, input int unsigned order[N_RAILS],
+                             input int unsigned spacing);
+    bit [7:0] sets[$];
+    foreach (order[i]) sets.push_back(8'(1 << order[i]));
+    expect_walk_sets(rising, sets, spacing);
   endtask
 
   // ---- directed tests -------------------------------------------------------------------------
@@ -673,51 +817,59 @@ module tb_rs_unit;
     env.end_test(1'b1);
   endtask
 
-  // RAIL_SLOT written during a full DOWN, moving a rail not yet dropped above the slot being
-  // walked (specification, Power-down, faults and the mute lead: membership is read at the edge
-  // each slot's delay begins, and the walk goes on at the highest slot still holding a rail to
-  // drop). RAIL_SLOT[1] = 7 written in slot 2's delay: rail 1, now in slot 7, falls next,
-  // RAIL_DELAY + 1 edges after rail 2, so the rails fall 5, 4, 3, 2, 1, 0 at equal spacing.
-  task automatic t_slot_move_down_above();
+  // A full DOWN from ON with every rail in its own slot and RAIL_SLOT[move_rail] = new_slot
+  // written inside the delay of slot `walked`, which begins at the edge rail walked + 1 falls.
+  // For each of the two moves below, the specification has the rails fall 5, 4, 3, 2, 1, 0 at
+  // equal spacing.
+  task automatic down_walk_with_move(input string name, input int unsigned walked,
+                                     input int unsigned move_rail, input int unsigned new_slot);
     int unsigned fall_order[N_RAILS] = '{5, 4, 3, 2, 1, 0};
     longint unsigned delay_edge;
-    env.begin_test("slot_move_down_above", 30_000);
+    env.begin_test(name, 30_000);
     for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
     env.power_up_and_settle();
     start_walk_record();
     env.wr(A_CTRL, C_POWER_DOWN);
-    // The edge that drops slot 3 begins slot 2's delay.
-    wait_enable_off(3, 2000);
+    wait_enable_off(walked + 1, 2000);
     delay_edge = env.edges;
     env.cycles(5);
-    write_slot_in_delay(1, 7, ST_DOWN, PH_DROP, 2, delay_edge);
+    write_slot_in_delay(move_rail, new_slot, ST_DOWN, PH_DROP, walked, delay_edge);
     env.wait_until_state(ST_OFF, 2000);
     expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
     read_all();
     env.end_test(1'b1);
   endtask
 
+  // RAIL_SLOT written during a full DOWN, moving a rail not yet dropped above the slot being
+  // walked (specification, Power-down, faults and the mute lead: the walk goes on at the highest
+  // slot still holding a rail to drop): RAIL_SLOT[1] = 7 written in slot 2's delay, so rail 1,
+  // now in slot 7, falls right after rail 2.
+  task automatic t_slot_move_down_above();
+    down_walk_with_move("slot_move_down_above", 2, 1, 7);
+  endtask
+
   // RAIL_SLOT written during a full DOWN, moving a rail of the slot being walked below it
-  // (specification, Power-down, faults and the mute lead): RAIL_SLOT[4] = 0 written in slot 4's
-  // delay. Slot 4's rails were fixed when its delay began, so rail 4 still falls with slot 4 and
-  // slot 0 later drops rail 0 alone: the rails fall 5, 4, 3, 2, 1, 0 at equal spacing.
+  // (specification, Power-down, faults and the mute lead: membership is read at the edge each
+  // slot's delay begins): RAIL_SLOT[4] = 0 written in slot 4's delay, so rail 4 still falls with
+  // slot 4 and slot 0 later drops rail 0 alone.
   task automatic t_slot_move_down_below();
-    int unsigned fall_order[N_RAILS] = '{5, 4, 3, 2, 1, 0};
+    down_walk_with_move("slot_move_down_below", 4, 4, 0);
+  endtask
+
+  // A power-up from OFF with RAIL_SLOT[move_rail] = new_slot written `after` edges into the delay
+  // of slot `walked`; the rails must rise in the sets given (specification, Power-up (UP)).
+  task automatic up_walk_with_move(input int unsigned walked, input int unsigned after,
+                                   input int unsigned move_rail, input int unsigned new_slot,
+                                   input bit [7:0] sets[$]);
     longint unsigned delay_edge;
-    env.begin_test("slot_move_down_below", 30_000);
-    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
-    env.power_up_and_settle();
     start_walk_record();
-    env.wr(A_CTRL, C_POWER_DOWN);
-    // The edge that drops slot 5 begins slot 4's delay.
-    wait_enable_off(5, 2000);
+    env.wr(A_CTRL, C_START);
+    env.wait_slot(walked, PH_DELAY, 2000);
     delay_edge = env.edges;
-    env.cycles(5);
-    write_slot_in_delay(4, 0, ST_DOWN, PH_DROP, 4, delay_edge);
-    env.wait_until_state(ST_OFF, 2000);
-    expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
-    read_all();
-    env.end_test(1'b1);
+    env.cycles(after);
+    write_slot_in_delay(move_rail, new_slot, ST_UP, PH_DELAY, walked, delay_edge);
+    env.wait_on_done(5000);
+    expect_walk_sets(1'b1, sets, 0);
   endtask
 
   // RAIL_SLOT written during UP (specification, Power-up (UP): the rails of a slot are fixed at
@@ -727,28 +879,93 @@ module tb_rs_unit;
   // in a second power-up, RAIL_SLOT[3] = 6 written in slot 3's delay moves a rail of the slot
   // being walked away: it still rises with slot 3, so the rails rise 0, 1, 2, 3, 4, 5.
   task automatic t_slot_move_up_below();
-    int unsigned moved_below_order[N_RAILS] = '{0, 1, 2, 4, 3, 5};
-    int unsigned moved_away_order[N_RAILS] = '{0, 1, 2, 3, 4, 5};
-    longint unsigned delay_edge;
+    bit [7:0] moved_below_sets[$] = '{8'h01, 8'h02, 8'h04, 8'h10, 8'h08, 8'h20};
+    bit [7:0] moved_away_sets [$] = '{8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20};
     env.begin_test("slot_move_up_below", 60_000);
     for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
-    start_walk_record();
-    env.wr(A_CTRL, C_START);
-    env.wait_slot(2, PH_DELAY, 2000);
-    delay_edge = env.edges;
-    write_slot_in_delay(4, 0, ST_UP, PH_DELAY, 2, delay_edge);
-    env.wait_on_done(5000);
-    expect_walk(1'b1, moved_below_order, 0);
+    up_walk_with_move(2, 0, 4, 0, moved_below_sets);
     env.wr(A_CTRL, C_POWER_DOWN);
     env.wait_until_state(ST_OFF, 5000);
     env.rail_reg(4, R_SLOT, 4);
+    up_walk_with_move(3, 0, 3, 6, moved_away_sets);
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // RAIL_SLOT written at the very edge a slot's delay begins (specification, Timing conventions:
+  // a configuration register written at edge e is read by the sequencer from edge e + 1 on; so by
+  // Power-down, faults and the mute lead and by Power-up (UP), where the rails of a slot are fixed
+  // at the edge its delay begins, the slot beginning at the write's edge does not see the write,
+  // the next slot does). Shutdown: RAIL_SLOT[1] = 2 lands at the edge rail 3 falls, which begins
+  // slot 2's delay: slot 2 drops rail 2 alone, the walk goes on at slot 2 again (rail 1, a walk
+  // step of its own), then slot 0: the rails fall 5, 4, 3, 2, 1, 0 at equal spacing. Power-up:
+  // RAIL_SLOT[3] = 2 lands at the edge slot 1 completes, which begins slot 2's delay: slot 2
+  // enables rail 2 alone, then slot 2 again rail 3: the rails rise 0 to 5 one per edge. A
+  // sequencer that read the membership one edge late would change rails 1 and 2 (3 and 2) on one
+  // edge. The write's edge is found three edges ahead from a copy of the model.
+  task automatic t_slot_move_at_begin();
+    int unsigned fall_order[N_RAILS] = '{5, 4, 3, 2, 1, 0};
+    int unsigned rise_order[N_RAILS] = '{0, 1, 2, 3, 4, 5};
+    longint unsigned write_edge;
+    env.begin_test("slot_move_at_begin", 60_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
+    env.power_up_and_settle();
+    start_walk_record();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    write_slot_at_begin(1, 2, ST_DOWN, PH_DROP, 2, 8'h04, 2000, write_edge);
+    env.wait_until_state(ST_OFF, 2000);
+    expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
+    if (walk_edges[2] != write_edge) begin
+      env.fail($sformatf("rail 3 fell at edge %0d, not at the write's edge", walk_edges[2]));
+    end
+    // Power-up, every rail back in its own slot first.
+    env.rail_reg(1, R_SLOT, 1);
     start_walk_record();
     env.wr(A_CTRL, C_START);
-    env.wait_slot(3, PH_DELAY, 2000);
-    delay_edge = env.edges;
-    write_slot_in_delay(3, 6, ST_UP, PH_DELAY, 3, delay_edge);
+    write_slot_at_begin(3, 2, ST_UP, PH_DELAY, 2, 8'h04, 2000, write_edge);
     env.wait_on_done(5000);
-    expect_walk(1'b1, moved_away_order, 0);
+    expect_walk(1'b1, rise_order, 0);
+    if (walk_edges[1] >= write_edge || walk_edges[2] - write_edge != 64'(MOVE_DELAY + 1)) begin
+      env.fail($sformatf(
+               "rails 1 and 2 rose at edges %0d and %0d: slot 2's delay did not begin at edge %0d",
+               walk_edges[1],
+               walk_edges[2],
+               write_edge
+               ));
+    end
+    read_all();
+    env.end_test(1'b1);
+  endtask
+
+  // A slot shared by two rails, one of them moved away by RAIL_SLOT during the slot's delay to a
+  // slot the walk has still to reach (specification, Power-down, faults and the mute lead and
+  // Power-up (UP): the rails of a slot are fixed at the edge its delay begins, and all of them
+  // change on one edge). Shutdown: rails 2 and 3 share slot 3 and RAIL_SLOT[3] = 0 is written in
+  // its delay: both still fall on one edge, so the rails fall 5, 4, 2 and 3, 1, 0 at equal
+  // spacing. Power-up: rails 2 and 3 share slot 2 and RAIL_SLOT[3] = 5 is written in its delay:
+  // both still rise on one edge, then 4, then 5. A sequencer that re-read the membership at the
+  // edge the delay ends would change rail 2 alone.
+  task automatic t_slot_move_split();
+    bit [7:0] fall_sets[$] = '{8'h20, 8'h10, 8'h0C, 8'h02, 8'h01};
+    bit [7:0] rise_sets[$] = '{8'h01, 8'h02, 8'h0C, 8'h10, 8'h20};
+    longint unsigned delay_edge;
+    env.begin_test("slot_move_split", 60_000);
+    for (int r = 0; r < N_RAILS; r++) env.rail_reg(r, R_DELAY, MOVE_DELAY);
+    env.rail_reg(2, R_SLOT, 3);
+    env.power_up_and_settle();
+    start_walk_record();
+    env.wr(A_CTRL, C_POWER_DOWN);
+    // The edge that drops slot 4 begins slot 3's delay, with rails 2 and 3.
+    wait_enable_off(4, 2000);
+    delay_edge = env.edges;
+    env.cycles(5);
+    write_slot_in_delay(3, 0, ST_DOWN, PH_DROP, 3, delay_edge);
+    env.wait_until_state(ST_OFF, 2000);
+    expect_walk_sets(1'b0, fall_sets, MOVE_DELAY + 1);
+    // Power-up with rails 2 and 3 in slot 2.
+    env.rail_reg(2, R_SLOT, 2);
+    env.rail_reg(3, R_SLOT, 2);
+    up_walk_with_move(2, 5, 3, 5, rise_sets);
     read_all();
     env.end_test(1'b1);
   endtask
@@ -775,6 +992,8 @@ module tb_rs_unit;
       "slot_move_down_above": t_slot_move_down_above();
       "slot_move_down_below": t_slot_move_down_below();
       "slot_move_up_below": t_slot_move_up_below();
+      "slot_move_at_begin": t_slot_move_at_begin();
+      "slot_move_split": t_slot_move_split();
       "apb_random": env.t_apb_random();
       "random": env.t_random();
       "random_slots": env.t_random_slots();
