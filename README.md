@@ -142,7 +142,7 @@ vc_mbist 98.8% / 98.7%, vc_tap_link 100% / 100%, vc_rail_seq 99.5% /
 |---|---|---|---|
 | `vc_mbist` | 52 runs of 11 benches pass, 1 line known-fail (below); fault coverage of MATS+, March C-, March SS and a user algorithm on the fault-injecting SRAM model against the specification's detection table, diagnosis naming the injected cell; RUNBIST from vestige_clamp at both pin classes (high-Z, clamp), aborts by TRST* and Test-Logic-Reset, with persistence on, core-side self-test; a start-bookkeeping bench (stale result across a sys_clk stop, TRST* with sys_clk stopped, setup held while a start is pending) with a bound checker that a DONE taken belongs to the current start | SRAM accesses of the default test 68,608 (specification 68,608), sys_clk cycles to done 68,616 (68,616), Run-Test/Idle 34,318 TCK at 25/50 MHz (34,318) (`make test`, `TARGET mbist_*`) | to the clock tree at both corners with the macro's libraries: worst slack TCK setup +8.81 ns (slow), hold +0.087 ns (fast); sys_clk setup +7.73 ns (slow), hold +0.008 ns (slow, at the macro's `A_BIST_WEN`); 9,280 standard cells and the macro, 303,881 um^2 (`make timing-mbist`) |
 | `vc_tap_link` | 34 runs of 6 benches pass; 1, 4 and 8 internal TAP models of different IR lengths, every scan against the chain reference model, parked TAPs checked in Run-Test/Idle at every edge; integration with vestige_clamp (IDCODEs of the chain, hold across link changes and Test-Logic-Reset with zero pad changes, TRST* mid-scan); OpenOCD peer with the internal TAPs enabled through tap-enable events | pad changes under the hold 0 (`make test`, `TARGET pin_change_violations`) | routed and extracted at TCK 25 MHz: worst setup +3.20 ns (slow, the half-period path to `tdo`), hold +0.127 ns (fast), 0 router violations (`make timing-tap_link`) |
-| `vc_rail_seq` | 30 runs of 6 benches pass; cycle-exact reference and register models, every output compared each cycle, each fault cause in each slot, hold in every state, per-rail requests, warm reset, APB random traffic; integration with vestige_clamp: CLAMP_HOLD, 12 Test-Logic-Reset passes, PRELOAD between two EXTESTs, an INIT_RUN program on POWER_DOMAIN, CLAMP_RELEASE and IC_RESET | rail drops, mute glitches, trips and pops 0 where the specification promises none (`make test`, `TARGET rail_drops`, `mute_glitches`, `rail_trips`, `mute_pops`) | to the clock tree at sys_clk 50 MHz: worst setup +11.25 ns (slow), hold +0.130 ns (fast), no slew, capacitance or fanout violation (`make timing-rail_seq`) |
+| `vc_rail_seq` | 42 runs of 6 benches pass; cycle-exact reference and register models, every output compared each cycle, each fault cause in each slot, hold in every state, per-rail requests, warm reset, RAIL_SLOT written during power-up and shutdown walks (directed, at exact edges, and random), APB random traffic; integration with vestige_clamp: CLAMP_HOLD, 12 Test-Logic-Reset passes, PRELOAD between two EXTESTs, an INIT_RUN program on POWER_DOMAIN, CLAMP_RELEASE and IC_RESET | rail drops, mute glitches, trips and pops 0 where the specification promises none (`make test`, `TARGET rail_drops`, `mute_glitches`, `rail_trips`, `mute_pops`) | to the clock tree at sys_clk 50 MHz: worst setup +11.25 ns (slow), hold +0.130 ns (fast), no slew, capacitance or fanout violation (`make timing-rail_seq`) |
 
 ## Known issues
 
@@ -363,16 +363,23 @@ vc_rail_seq:
   slot's rails are enabled briefly.
 - **A `hard_fault` pulse shorter than two sys_clk cycles** may be missed by
   its synchronizer (specification, Ports).
-- **Tests:** random stimulus writes RAIL_SLOT only while no walk runs, and
-  no hold change falls on the edge of a warm-reset change; the integration
+- **Tests:** no hold change falls on the edge of a warm-reset change (the
+  `random` test also writes RAIL_SLOT only while no walk runs;
+  `random_slots` writes it at any time); the integration
   bench is deterministic (its seeds change only the initial state) at the
   defaults with short reset values; the APB checker's "PENABLE without
   PSEL" and "PENABLE without a setup phase" were not seen to fire; the
   integration file list repeats rtl/rail_seq/files.f by hand.
-- **RAIL_SLOT moved during a walk.** The reference model's up walk looks
-  only above the slot just walked, and `vc_rs_seq_checker` judges a
-  shutdown's order by RAIL_SLOT as it reads when an enable falls; both
-  disagree with the RTL and the specification (the walk goes on at the
-  lowest, or highest, slot still to walk). No test writes RAIL_SLOT during a
-  walk, so none fails (found by reading).
+- **Shutdown-order check.** `vc_rs_seq_checker` follows each shutdown
+  from the block's inputs and the sequencer's `state` (its lead timer,
+  POWER_DOWN and hold rules restate the specification's), so a wrong state
+  change is left to the reference model; it judges which rails each drop
+  takes, not when (slot delays are the model's); it does not check UP order
+  (the model and the slot-move tests do); it was shown to fire by a probe
+  bench and by planted faults in copies of the RTL outside the suite, not by
+  a mutation run.
+- **Slot rails of a walk.** The specification's `S = {r in P : RAIL_SLOT[r] = s}`
+  is read as the rails of P still to enable (RTL and model agree); it does
+  not say outright that a rail already enabled and then moved into a later
+  slot is not part of that slot.
 
