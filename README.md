@@ -121,7 +121,7 @@ synchronizer are reset by POR.
 | layout on IHP SG13G2, TCK 25 MHz, sys_clk 50 MHz | every net routed, 0 router DRC violations; worst setup slack +3.47 ns (TCK, slow corner, `ext_tdi`), worst hold +0.107 ns (TCK, fast corner); sys_clk setup +11.43 ns, hold +0.125 ns; crossing paths within their 20 ns bound by 18.9 ns; 11,403 logic cells (68 `sg13g2_mux2_1`, 4 `sg13g2_nor2b_1` kept), 210,209 um^2 | `make pnr` |
 | gate-level tests | reset from X and the top-level sequence pass on the synthesized and on the routed netlist (Icarus, IHP cell models) | `make pnr` |
 | runts on the pads, routed netlist with SDF delays | 0 pulses shorter than half a TCK period on any `pad_out`/`pad_oe` through entering EXTEST and HIGHZ, EXTEST to HIGHZ, leaving HIGHZ, Test-Logic-Reset from HIGHZ and from CLAMP, TRST* and POR, at the slow and the fast corner; the same bench on a clock-tree-stage layout of the RTL before the fix saw 24 runts per corner (`pad_oe[8..15]`, 0.2 to 0.5 ns, at Test-Logic-Reset from CLAMP, TRST* and POR) | `make pnr` |
-| CI | lint, test, elab, coverage-report, formal and mutants all pass on a clean clone: 1,215 s on an 8-core machine (test 849 s, mutants 340 s); `make test` 382 runs of 48 benches pass, 2 lines known-fail | `.ci/run` |
+| CI | lint, test, elab, coverage-report, formal and mutants all pass on a clean clone: 1,133 s on an 8-core machine (test 810 s, mutants 299 s); `make test` 394 runs of 48 benches pass, 2 lines known-fail | `.ci/run` |
 
 The OpenOCD peer (`tb/openocd/`) runs the same kinds of scans through
 remote_bitbang as part of `make test`.
@@ -276,7 +276,7 @@ vestige_clamp:
   first block's harness and TAP drivers (`tb/mbist/top`, `tb/tap_link/top`,
   `tb/tap_link/openocd`, `tb/gate/tb_gate_sdf.sv`) instead of sharing one;
   the duplicate finder lists them.
-- **CI time.** `.ci/run` took 1,215 s on a clean clone on an 8-core machine
+- **CI time.** `.ci/run` took 1,133 s on a clean clone on an 8-core machine
   (its CPU time not measured; the release run used 120 minutes); on the
   2-core machine the half-hour aim is missed (about an hour expected from
   that CPU time, not measured). The
