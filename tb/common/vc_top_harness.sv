@@ -229,13 +229,18 @@ module vc_top_harness
     end
   end
 
+  // Counts sys_clk cycles towards the watchdog; `how` ends its failure message.
+  function automatic void count_watchdog(input longint unsigned cycles, input string how);
+    if (watchdog_armed) begin
+      watchdog_count += cycles;
+      if (watchdog_count > watchdog_limit)
+        fail($sformatf("watchdog: %0d sys_clk cycles exceeded%s", watchdog_limit, how));
+    end
+  endfunction
+
   always @(posedge sys_clk) begin
     sys_cycles++;
-    if (watchdog_armed) begin
-      watchdog_count++;
-      if (watchdog_count > watchdog_limit)
-        fail($sformatf("watchdog: %0d sys_clk cycles exceeded", watchdog_limit));
-    end
+    count_watchdog(1, "");
   end
 
   task automatic shift_sys_phase(input realtime stretch_ns);
@@ -251,11 +256,7 @@ module vc_top_harness
 
   // The cycles a stop replaced count towards the watchdog, so a stop cannot hide a hang.
   function automatic void count_stop(input realtime duration_ns);
-    if (watchdog_armed) begin
-      watchdog_count += longint'($floor(duration_ns / sys_period));
-      if (watchdog_count > watchdog_limit)
-        fail($sformatf("watchdog: %0d sys_clk cycles exceeded (sys_clk stopped)", watchdog_limit));
-    end
+    count_watchdog(longint'($floor(duration_ns / sys_period)), " (sys_clk stopped)");
   endfunction
 
   // ---------------------------------------------------------------------------------------------

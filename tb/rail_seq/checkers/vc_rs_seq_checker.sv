@@ -88,10 +88,10 @@ module vc_rs_seq_checker #(
   logic [23:0] lead_min = '0;
   logic [N_RAILS-1:0] en_prev = '0;
   logic [2:0] state_prev = ST_OFF;
+  // Enables that fell at the previous edge.
+  wire [N_RAILS-1:0] falling = en_prev & ~rail_en;
 
   always_ff @(posedge clk) begin
-    logic [N_RAILS-1:0] falling;
-    falling = en_prev & ~rail_en;
     if (checking) begin
       if (held) held_edges++;
       if (falling != 0) begin
@@ -174,7 +174,6 @@ module vc_rs_seq_checker #(
   longint unsigned moved_falls = 0;
 
   always_ff @(posedge clk) begin
-    logic [N_RAILS-1:0] falling;
     logic [N_RAILS-1:0] expected;
     int unsigned expected_slot;
     logic frozen;
@@ -185,7 +184,6 @@ module vc_rs_seq_checker #(
     logic is_shutdown;
     logic single_start;
     // Edge e, the previous edge, read state_prev and en_prev and made state and rail_en.
-    falling = en_prev & ~rail_en;
     frozen = held_read && !through_hold;
     pd_waiting = cmd_power_down_read || (pd_pending && !cmd_start_read);
     pd_taken = pd_waiting && !held_read;

@@ -70,44 +70,42 @@ module tb_rs_unit;
   // order is checked on the block even with the cycle compare off (+NO_COMPARE). Sampled 2 ns
   // after the rising edge, after the model's step and before the falling edge at which the tests
   // start and stop the record.
+  class enable_walk;
+    bit [7:0] prev_en;
+    longint unsigned edges[$];
+    bit [7:0] rises[$];
+    bit [7:0] falls[$];
+    function void clear();
+      edges.delete();
+      rises.delete();
+      falls.delete();
+    endfunction
+    // Keeps a change of the enables at edge_count while recording; tracks them always.
+    function void sample (input bit [7:0] now_en, input longint unsigned edge_count,
+                          input bit recording);
+      if (recording && now_en != prev_en) begin
+        edges.push_back(edge_count);
+        rises.push_back(now_en & ~prev_en);
+        falls.push_back(prev_en & ~now_en);
+      end
+      prev_en = now_en;
+    endfunction
+  endclass
+
   bit walk_record = 1'b0;
-  bit [7:0] walk_prev_en;
-  longint unsigned walk_edges[$];
-  bit [7:0] walk_rises[$];
-  bit [7:0] walk_falls[$];
-  bit [7:0] block_prev_en;
-  longint unsigned block_edges[$];
-  bit [7:0] block_rises[$];
-  bit [7:0] block_falls[$];
+  enable_walk model_walk = new();
+  enable_walk block_walk = new();
 
   always begin
-    bit [7:0] now_en;
-    bit [7:0] now_block_en;
     @(posedge env.clk);
     #2;
-    now_en = env.model.f.rail_en;
-    now_block_en = 8'(env.rail_en);
-    if (walk_record && now_en != walk_prev_en) begin
-      walk_edges.push_back(env.edges);
-      walk_rises.push_back(now_en & ~walk_prev_en);
-      walk_falls.push_back(walk_prev_en & ~now_en);
-    end
-    if (walk_record && now_block_en != block_prev_en) begin
-      block_edges.push_back(env.edges);
-      block_rises.push_back(now_block_en & ~block_prev_en);
-      block_falls.push_back(block_prev_en & ~now_block_en);
-    end
-    walk_prev_en  = now_en;
-    block_prev_en = now_block_en;
+    model_walk.sample(env.model.f.rail_en, env.edges, walk_record);
+    block_walk.sample(8'(env.rail_en), env.edges, walk_record);
   end
 
   task automatic start_walk_record();
-    walk_edges.delete();
-    walk_rises.delete();
-    walk_falls.delete();
-    block_edges.delete();
-    block_rises.delete();
-    block_falls.delete();
+    model_walk.clear();
+    block_walk.clear();
     walk_record = 1'b1;
   endtask
 
@@ -120,14 +118,10 @@ module tb_rs_unit;
     end
   endtask
 
-  // Writes RAIL_SLOT[rail] and fails unless the write is read inside the delay of slot `slot`:
-  // that delay was running at edge delay_edge, before the write's edge, and still runs after the
-  // write's edge, so the edge that ends it reads the new value (specification, Timing
-  // conventions: a configuration register written at edge e is read from edge e + 1 on).
-  task automatic write_slot_in_delay(input int unsigned rail, input int unsigned value,
-                                     input int unsigned state, input int unsigned phase,
-                                     input int unsigned slot, input longint unsigned delay_edge);
-    longint unsigned write_edge;
+  // Writes RAIL_SLOT[rail], fails unless the model holds the new value, and returns the edge of
+  // the write.
+  task automatic write_slot(input int unsigned rail, input int unsigned value,
+                            output longint unsigned write_edge);
     env.wr_expect(12'h100 + 12'(16 * rail), value, 1'b0);
     write_edge = env.edges;
     if (env.model.f.rail_slot[rail] != 3'(value)) begin
@@ -136,9 +130,26 @@ module tb_rs_unit;
           "RAIL_SLOT[%0d] reads %0d in the model after the write", rail, env.model.f.rail_slot[rail]
           ));
     end
+  endtask
+
+  // True if the model walks slot `slot` in `state` and `phase`.
+  function automatic bit walking_slot(input int unsigned state, input int unsigned phase,
+                                      input int unsigned slot);
+    return env.model.f.state == state && env.model.f.phase == phase
+        && env.model.f.slot_ptr == int'(slot);
+  endfunction
+
+  // Writes RAIL_SLOT[rail] and fails unless the write is read inside the delay of slot `slot`:
+  // that delay was running at edge delay_edge, before the write's edge, and still runs after the
+  // write's edge, so the edge that ends it reads the new value (specification, Timing
+  // conventions: a configuration register written at edge e is read from edge e + 1 on).
+  task automatic write_slot_in_delay(input int unsigned rail, input int unsigned value,
+                                     input int unsigned state, input int unsigned phase,
+                                     input int unsigned slot, input longint unsigned delay_edge);
+    longint unsigned write_edge;
+    write_slot(rail, value, write_edge);
     if (write_edge <= delay_edge) env.fail("the write completed before the slot's delay");
-    if (env.model.f.state != state || env.model.f.phase != phase
-        || env.model.f.slot_ptr != int'(slot)) begin
+    if (!walking_slot(state, phase, slot)) begin
       env.fail($sformatf(
                "write at edge %0d missed slot %0d's delay (model state %0d phase %0d slot %0d)",
                write_edge,
@@ -219,8 +230,7 @@ module tb_rs_unit;
       in_sight = slot_begins_ahead(state, slot, 3);
     end
     begin_edge = env.edges + 3;
-    env.wr_expect(12'h100 + 12'(16 * rail), value, 1'b0);
-    write_edge = env.edges;
+    write_slot(rail, value, write_edge);
     if (write_edge != begin_edge) begin
       env.fail($sformatf(
                "RAIL_SLOT[%0d] written at edge %0d, slot %0d's delay begins at edge %0d",
@@ -230,14 +240,7 @@ module tb_rs_unit;
                begin_edge
                ));
     end
-    if (env.model.f.rail_slot[rail] != 3'(value)) begin
-      env.fail(
-          $sformatf(
-          "RAIL_SLOT[%0d] reads %0d in the model after the write", rail, env.model.f.rail_slot[rail]
-          ));
-    end
-    if (env.model.f.state != state || env.model.f.phase != phase
-        || env.model.f.slot_ptr != int'(slot) || env.model.f.timer != 0) begin
+    if (!walking_slot(state, phase, slot) || env.model.f.timer != 0) begin
       env.fail($sformatf(
                "slot %0d did not begin at edge %0d (model state %0d phase %0d slot %0d timer %0d)",
                slot,
@@ -263,10 +266,11 @@ module tb_rs_unit;
   // Fails unless one recorded walk (`who`: the model's or the block's) changed the rails of
   // sets[i] at its i-th edge, rising (UP) or falling (shutdown) with none the other way, and,
   // with spacing > 0, each change that many edges after the previous one.
-  function automatic void check_walk(input string who, input longint unsigned edges[$],
-                                     input bit [7:0] rises[$], input bit [7:0] falls[$],
-                                     input bit rising, input bit [7:0] sets[$],
-                                     input int unsigned spacing);
+  function automatic void check_walk(input string who, input enable_walk walk, input bit rising,
+                                     input bit [7:0] sets[$], input int unsigned spacing);
+    longint unsigned edges[$] = walk.edges;
+    bit [7:0] rises[$] = walk.rises;
+    bit [7:0] falls[$] = walk.falls;
     if (edges.size() != sets.size()) begin
       env.fail($sformatf(
                "%s: %0d edges changed enables, test expects %0d", who, edges.size(), sets.size()));
@@ -303,8 +307,8 @@ module tb_rs_unit;
   task automatic expect_walk_sets(input bit rising, input bit [7:0] sets[$],
                                   input int unsigned spacing);
     walk_record = 1'b0;
-    check_walk("model", walk_edges, walk_rises, walk_falls, rising, sets, spacing);
-    check_walk("block", block_edges, block_rises, block_falls, rising, sets, spacing);
+    check_walk("model", model_walk, rising, sets, spacing);
+    check_walk("block", block_walk, rising, sets, spacing);
   endtask
 
   // The same with one rail per edge, in the order given.
@@ -915,8 +919,8 @@ module tb_rs_unit;
     write_slot_at_begin(1, 2, ST_DOWN, PH_DROP, 2, 8'h04, 2000, write_edge);
     env.wait_until_state(ST_OFF, 2000);
     expect_walk(1'b0, fall_order, MOVE_DELAY + 1);
-    if (walk_edges[2] != write_edge) begin
-      env.fail($sformatf("rail 3 fell at edge %0d, not at the write's edge", walk_edges[2]));
+    if (model_walk.edges[2] != write_edge) begin
+      env.fail($sformatf("rail 3 fell at edge %0d, not at the write's edge", model_walk.edges[2]));
     end
     // Power-up, every rail back in its own slot first.
     env.rail_reg(1, R_SLOT, 1);
@@ -925,11 +929,12 @@ module tb_rs_unit;
     write_slot_at_begin(3, 2, ST_UP, PH_DELAY, 2, 8'h04, 2000, write_edge);
     env.wait_on_done(5000);
     expect_walk(1'b1, rise_order, 0);
-    if (walk_edges[1] >= write_edge || walk_edges[2] - write_edge != 64'(MOVE_DELAY + 1)) begin
+    if (model_walk.edges[1] >= write_edge
+        || model_walk.edges[2] - write_edge != 64'(MOVE_DELAY + 1)) begin
       env.fail($sformatf(
                "rails 1 and 2 rose at edges %0d and %0d: slot 2's delay did not begin at edge %0d",
-               walk_edges[1],
-               walk_edges[2],
+               model_walk.edges[1],
+               model_walk.edges[2],
                write_edge
                ));
     end
