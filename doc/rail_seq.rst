@@ -200,7 +200,9 @@ before reset ended: held at that edge, it waits like any START, and the
 hard-fault interlock applies to it as to any START, see Power-down, faults
 and the mute lead). Slots are
 walked in ascending order 0..7, skipping slots that hold no rail of P. For
-each slot s with rails ``S = {r in P : RAIL_SLOT[r] = s}``:
+each slot s with rails ``S = {r in P : RAIL_SLOT[r] = s}`` still to enable
+(a rail already enabled that RAIL_SLOT moves into a later slot is not part
+of it):
 
 1. wait ``D_s = max(RAIL_DELAY[r], r in S)`` cycles; at its end every
    ``rail_en[r]``, r in S, rises on the same edge;

@@ -378,8 +378,4 @@ vc_rail_seq:
   (the model and the slot-move tests do); it was shown to fire by a probe
   bench and by planted faults in copies of the RTL outside the suite, not by
   a mutation run.
-- **Slot rails of a walk.** The specification's `S = {r in P : RAIL_SLOT[r] = s}`
-  is read as the rails of P still to enable (RTL and model agree); it does
-  not say outright that a rail already enabled and then moved into a later
-  slot is not part of that slot.
 
