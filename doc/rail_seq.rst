@@ -199,7 +199,8 @@ first edge after reset with AUTO_START = 1, which acts as a START written
 before reset ended: held at that edge, it waits like any START, and the
 hard-fault interlock applies to it as to any START, see Power-down, faults
 and the mute lead). Slots are
-walked in ascending order 0..7, skipping slots that hold no rail of P. For
+walked in ascending order 0..7, skipping slots that hold no rail of P still
+to enable. For
 each slot s with rails ``S = {r in P : RAIL_SLOT[r] = s}`` still to enable
 (a rail already enabled that RAIL_SLOT moves into a later slot is not part
 of it):
