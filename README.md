@@ -365,11 +365,12 @@ vc_rail_seq:
   its synchronizer (specification, Ports).
 - **Tests:** no hold change falls on the edge of a warm-reset change (the
   `random` test also writes RAIL_SLOT only while no walk runs;
-  `random_slots` writes it at any time); the integration
-  bench is deterministic (its seeds change only the initial state) at the
-  defaults with short reset values; the APB checker's "PENABLE without
-  PSEL" and "PENABLE without a setup phase" were not seen to fire; the
-  integration file list repeats rtl/rail_seq/files.f by hand.
+  `random_slots` writes it at any time); no directed test moves a rail
+  already enabled into a later slot during UP (only `random_slots` can);
+  the integration bench is deterministic (its seeds change only the initial
+  state) at the defaults with short reset values; the APB checker's
+  "PENABLE without PSEL" and "PENABLE without a setup phase" were not seen
+  to fire; the integration file list repeats rtl/rail_seq/files.f by hand.
 - **Shutdown-order check.** `vc_rs_seq_checker` follows each shutdown
   from the block's inputs and the sequencer's `state` (its lead timer,
   POWER_DOWN and hold rules restate the specification's), so a wrong state
